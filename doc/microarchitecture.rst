@@ -1,0 +1,209 @@
+Perseus-NPU microarchitecture
+=============================
+
+This note gives the units inside ``prs_top`` and the streams between them.
+What is seen at the block's ports is in the interface specification, and the
+shared widths, codes and field positions are in ``rtl/include``.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Folder
+     - Top module
+     - Job
+   * - Registers and sequencer
+     - ``rtl/seq``
+     - ``prs_reg``, ``prs_seq``, ``prs_seq_dport``
+     - AXI4-Lite registers, ring fetch, descriptor checks, two job slots,
+       tiling, row block commits, completion and error records, interrupt,
+       ``m_axi_d`` arbiter
+   * - Weight fetch
+     - ``rtl/wf``
+     - ``prs_wf``
+     - bursts on ``m_axi_w``, reorder buffer, in-order beat stream
+   * - Weight decoder
+     - ``rtl/dec``
+     - ``prs_dec``
+     - metadata split and checks, code decode and checks, gearbox into lane
+       rows
+   * - Activation unit
+     - ``rtl/act``
+     - ``prs_act``
+     - absmax and quantize passes, scratchpad, per-token scales and sums
+   * - Table builder
+     - ``rtl/tbl``
+     - ``prs_tbl``
+     - table of each pass into the array's spare bank
+   * - Lookup-accumulate array
+     - ``rtl/lut``
+     - ``prs_lut``
+     - tile buffer, lookups, adder trees, row accumulators, spans
+   * - Correction (build R)
+     - ``rtl/cor``
+     - ``prs_cor``
+     - offset and residual terms in fixed point
+   * - Dequantize and write-back
+     - ``rtl/dq``
+     - ``prs_dq``
+     - floating-point scaling, output buffer, output writes
+   * - Wrappers
+     - ``rtl/common``
+     - ``prs_ram_sp``, ``prs_clk_gate``, ``prs_sync_rst``, ``prs_fifo``
+     - RAM, clock gate, reset synchronizer, FIFO
+
+Every unit uses ``clk`` and the synchronized reset ``rst_n``. Signals leaving
+a unit carry the unit prefix (``prs_wf_valid``). Every stream is valid/ready
+with a registered valid and data, except the pulse interfaces named below,
+whose receiver always accepts.
+
+Job slots and commands
+----------------------
+
+The sequencer holds up to two jobs, in slots 0 and 1, and exports their
+records as ``prs_seq_job_info[2*PRS_JI_W-1:0]`` (slot s in bits
+``s*PRS_JI_W`` upward, fields in ``prs_cmd.vh``). A slot's record is stable
+from the command that starts the job until the job's completion record is
+written. Units read job fields from it by the slot number of a command.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - From, to
+     - Payload
+   * - ``prs_seq_wf_*``
+     - seq to wf
+     - slot, once per job
+   * - ``prs_seq_act_*``
+     - seq to act
+     - slot, once per job, after FENCE has been met
+   * - ``prs_seq_tc_dec_*``, ``_tbl_``, ``_lut_``, ``_dq_``, ``_cor_``
+     - seq to each unit
+     - tile command ``[PRS_TC_W-1:0]``, in stream order
+
+The tiler pushes one tile command into all consumer FIFOs in the same cycle,
+when all have room. Tile fields follow the tiling of the interface
+specification. ``ms_beats``, ``mo_beats``, ``mr_beats`` and ``wt_beats`` are
+the beats of the four parts of the tile, and ``lrows`` is the number of lane
+rows (``rows`` unpacked, ``ceil(rows / 3)`` packed), so no unit divides.
+
+Status back to the sequencer (pulses):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pulse
+     - Payload
+     - When
+   * - ``prs_act_st_*``
+     - slot, code, location
+     - once per job: code 0 after every token's absmax pass, or the first
+       activation error
+   * - ``prs_dec_st_*``
+     - slot, code, location
+     - once per tile after its last beat (for the job's last tile, after the
+       length check), or at the first error, after which the decoder stops
+   * - ``prs_dq_st_*``
+     - slot, code, location
+     - once per row block, after all its write responses
+
+``prs_seq_commit`` (pulse) allows ``prs_dq`` to write the next row block in
+order. The sequencer commits a row block when its job's activations passed,
+its last tile passed the decoder, and the previous row block's status came
+back without error.
+
+Flush
+-----
+
+After an error, and once every earlier row block and job has finished, the
+sequencer raises ``prs_seq_flush_req``. The weight fetch, activation unit and
+dequantize then issue no new AXI request, keep accepting responses and
+discard read data. Each reports ``prs_<unit>_idle`` once nothing it issued is
+outstanding and no write burst is half sent. When all three are idle, the
+sequencer pulses ``prs_seq_flush`` for one cycle, and every unit returns its
+control state to the reset values. No job is then in flight, so every
+resource is free.
+
+Data streams
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - From, to
+     - Payload
+   * - ``prs_wf_*``
+     - wf to dec
+     - 512-bit beat, RRESP, slot, ``last`` on the job's final beat
+   * - ``prs_dec_lr_*``
+     - dec to lut
+     - 768-bit lane row, 96 groups, ``lrows`` per tile
+   * - ``prs_dec_sc_*``
+     - dec to dq
+     - scale beat as in the stream, ``ms_beats`` per tile
+   * - ``prs_dec_of_*``, ``prs_dec_rs_*``
+     - dec to cor
+     - offset and residual beats, ``mo_beats`` and ``mr_beats`` per tile
+   * - ``prs_tbl_tw_*``
+     - tbl to lut
+     - table write (pulse): bank, lane, replicate, entries 1 to 40
+   * - ``prs_tbl_tdone``, ``prs_lut_trel``
+     - tbl to lut, lut to tbl
+     - a table is complete, a bank is released (pulses)
+   * - ``prs_tbl_sp_rd_*``, ``prs_act_sp_rd_data``
+     - tbl to act, act to tbl
+     - scratchpad read: 16-bit byte address, 32 bytes from it two cycles
+       later (always accepted)
+   * - ``prs_tbl_free_*``
+     - tbl to act
+     - bytes freed in the scratchpad (pulse)
+   * - ``prs_lut_sp_*``, ``prs_dq_credit``
+     - lut to dq, dq to lut
+     - span bundles (pulse, credit controlled), one credit per bundle freed
+
+Lane rows
+~~~~~~~~~
+
+Lane L (0 to 95) of a lane row holds one group in bits ``8L+7:8L``, trit j
+in bits ``8L+2j+1:8L+2j`` coded 00 for 0, 01 for +1 and 11 for -1. An
+unpacked tile (G above 32) has one lane row per row, with the row's groups in
+lanes 0 to G-1. A packed tile (G at most 32) has row 3m+j of the tile in lanes
+32j to 32j+G-1 of lane row m. Every other lane is zero.
+
+Tables
+~~~~~~
+
+For a group with trits t0 to t3, v = sum of (t_j + 1) * 3^j is 40 for the
+zero pattern. For v above 40 the lookup is entry v - 40, and for v below 40
+it is minus entry 40 - v. Entry i (1 to 40) is the signed sum over j of
+t_j * q_j for the pattern with v = 40 + i, 10 bits. ``prs_tbl_tw_data`` holds
+entry i in bits ``10i-1:10i-10``. With ``rep`` set the write also goes to
+lanes L+32 and L+64. The builder writes all 96 lanes of every table, with q
+forced to zero for elements at or past K.
+
+The builder writes the tables of consecutive passes into banks 0, 1, 0, ...
+(one pass is one tile for one token) and pulses ``prs_tbl_tdone`` when a bank
+is complete. The array pulses ``prs_lut_trel`` when the last lane row of a pass
+has read its tables. The builder starts with two free banks.
+
+Spans
+~~~~~
+
+A bundle carries up to three closed spans:
+
+- ``prs_lut_sp_mask[2:0]``, ``prs_lut_sp_value[3*ACC_W-1:0]``,
+  ``prs_lut_sp_row[23:0]``, ``prs_lut_sp_token[2:0]``, ``prs_lut_sp_end``.
+- Per row and group, unpacked: position j is scale group 3 * slice + j of the
+  row. Packed: position j is row 3m+j, scale group 3 * slice.
+- Per row and per tensor: a closed row sum, emitted in the last slice of the
+  row block, in position 0 unpacked and position j packed.
+- ``end`` marks the last bundle of a pass, and a pass that closes no span
+  sends one bundle with an empty mask and ``end`` set.
+
+The array holds ``PRS_DQ_CREDITS`` credits and spends one on each bundle it
+emits, so a lane row enters the array only when its bundle has room.
