@@ -16,6 +16,19 @@ module prs_fifo #(
     output reg  [CNT_W-1:0] count
 );
 
+  function integer clog2;
+    input integer value;
+    integer shifted;
+    begin
+      clog2 = 0;
+      for (shifted = value - 1; shifted > 0; shifted = shifted >> 1) begin
+        clog2 = clog2 + 1;
+      end
+    end
+  endfunction
+
+  localparam integer PTR_W = (DEPTH > 1) ? clog2(DEPTH) : 1;
+
   // STORAGE
   reg [WIDTH-1:0] mem[0:DEPTH-1];
   reg [CNT_W-1:0] rd_ptr;
@@ -26,7 +39,7 @@ module prs_fifo #(
 
   assign in_ready  = (count != DEPTH[CNT_W-1:0]);
   assign out_valid = (count != {CNT_W{1'b0}});
-  assign out_data  = mem[rd_ptr];
+  assign out_data  = mem[rd_ptr[PTR_W-1:0]];
 
   // POINTERS
   always @(posedge clk or negedge rst_n) begin
@@ -52,7 +65,7 @@ module prs_fifo #(
   // DATA
   always @(posedge clk) begin
     if (push) begin
-      mem[wr_ptr] <= in_data;
+      mem[wr_ptr[PTR_W-1:0]] <= in_data;
     end
   end
 

@@ -9,22 +9,59 @@ module prs_ram_sp #(
     input  wire              we,
     input  wire [ADDR_W-1:0] addr,
     input  wire [ WIDTH-1:0] wdata,
-    output reg  [ WIDTH-1:0] rdata
+    output wire [ WIDTH-1:0] rdata
 );
 
-  // STORAGE
-  reg [WIDTH-1:0] mem[0:DEPTH-1];
+  localparam integer MACRO_W = 256;
 
-  // ACCESS
-  // Read data holds until the next read, like the platform macros.
-  always @(posedge clk) begin
-    if (ce) begin
-      if (we) begin
-        mem[addr] <= wdata;
-      end else begin
-        rdata <= mem[addr];
+`ifdef PRS_ASAP7
+  localparam integer MACRO_D = 256;
+  localparam integer USE_MACRO = ((WIDTH % MACRO_W) == 0) && (DEPTH <= MACRO_D);
+`else
+  localparam integer USE_MACRO = 0;
+`endif
+
+  generate
+    if (USE_MACRO != 0) begin : g_macro
+      // MACRO COLUMNS
+      // A shallower RAM leaves the macro's upper words unused.
+      wire [7:0] macro_addr;
+
+      if (ADDR_W < 8) begin : g_pad
+        assign macro_addr = {{(8 - ADDR_W) {1'b0}}, addr};
+      end else begin : g_full
+        assign macro_addr = addr[7:0];
       end
+
+      genvar column;
+      for (column = 0; column < WIDTH / MACRO_W; column = column + 1) begin : g_column
+        fakeram7_256x256 u_macro (
+            .clk    (clk),
+            .ce_in  (ce),
+            .we_in  (we),
+            .addr_in(macro_addr),
+            .wd_in  (wdata[column*MACRO_W+:MACRO_W]),
+            .rd_out (rdata[column*MACRO_W+:MACRO_W])
+        );
+      end
+    end else begin : g_model
+      // BEHAVIOURAL MODEL
+      // Read data holds until the next read, like the platform macros.
+      reg [WIDTH-1:0] mem       [0:DEPTH-1];
+      reg [WIDTH-1:0] rdata_reg;
+
+      always @(posedge clk) begin
+        if (ce) begin
+          if (we) begin
+            mem[addr] <= wdata;
+          end else begin
+            rdata_reg <= mem[addr];
+          end
+        end
+      end
+
+      assign rdata = rdata_reg;
     end
-  end
+  endgenerate
 
 endmodule

@@ -1,0 +1,1 @@
+dv/checkers/prs_fifo_chk.sv

@@ -1,0 +1,4 @@
+rtl/common/prs_sync_rst.v
+rtl/common/prs_clk_gate.v
+rtl/common/prs_ram_sp.v
+rtl/common/prs_fifo.v

@@ -1,0 +1,11 @@
+`verilator_config
+
+// Build D leaves the correction streams and the token sums unconnected, because
+// the correction unit exists only in build R.
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/prs_top.v" -match "*prs_seq_tc_cor*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/prs_top.v" -match "*prs_dec_of_*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/prs_top.v" -match "*prs_dec_rs_*"
+lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/prs_top.v" -match "*prs_act_tsum*"
+
+// The AXI4-Lite protection inputs carry no meaning for these registers.
+lint_off -rule UNUSEDSIGNAL -file "*" -match "*s_axil_*prot*"

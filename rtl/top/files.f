@@ -1,0 +1,1 @@
+rtl/top/prs_top.v
