@@ -62,7 +62,7 @@ formal:
 
 # PLANTED TEST BUGS
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py
+	$(PYTHON) dv/mutants/run.py
 
 clean:
 	rm -rf build dv/tb/sim_build dv/unit/*/sim_build

@@ -494,6 +494,19 @@ rules, and the integer zero converts to +0.
   e' = RNE_24(e + ((s + v) - s')), and (s, e) = (s', e'). Finally
   y = BF16(RNE_24(RNE_24(s + e) * as)).
 
+Dequantization (build R)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Build R sums are fixed-point values with 9 fraction bits, so a per-group
+partial P_g can need more than 24 significant bits. The product is therefore
+kept as an exact pair before it enters the compensated sum:
+v_hi = RNE_24(P_g * ws_g) and v_lo = P_g * ws_g - v_hi, which is exact in 24
+bits. Then s' = RNE_24(s + v_hi) and
+e' = RNE_24(RNE_24(e + ((s + v_hi) - s')) + v_lo). Per tensor and per row,
+y = BF16(RNE_24(RNE_24(A * ws) * as)) as in build D, with A the exact
+fixed-point row sum. The offset and residual terms that make up A and P_g in
+build R are not built yet and will be specified with the correction unit.
+
 BF16(v) rounds to the BF16 format to nearest with ties to even: 8 significant
 bits for magnitudes from 2^-126, a fixed quantum of 2^-133 below that
 (gradual underflow), and infinity for magnitudes that round to 2^128 or more.

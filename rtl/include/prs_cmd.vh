@@ -1,6 +1,4 @@
 // Field positions of the sequencer's job record and tile command.
-`ifndef PRS_CMD_VH
-`define PRS_CMD_VH
 
 // JOB RECORD (one per job slot, stable while the slot is busy)
 localparam integer PRS_JI_BATCH    = 0;    // 4 bits, 1..8
@@ -41,5 +39,3 @@ localparam integer PRS_TC_MO_BEATS  = 83;  // 4 bits, offset beats
 localparam integer PRS_TC_MR_BEATS  = 87;  // 6 bits, residual beats
 localparam integer PRS_TC_WT_BEATS  = 93;  // 9 bits, weight beats
 localparam integer PRS_TC_W         = 102;
-
-`endif

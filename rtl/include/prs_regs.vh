@@ -1,6 +1,4 @@
 // AXI4-Lite register offsets and fields of Perseus-NPU.
-`ifndef PRS_REGS_VH
-`define PRS_REGS_VH
 
 localparam [11:0] PRS_REG_ID           = 12'h000;
 localparam [11:0] PRS_REG_VERSION      = 12'h004;
@@ -29,5 +27,3 @@ localparam integer PRS_STATUS_BUSY  = 0;
 localparam integer PRS_STATUS_HALTED = 1;
 localparam integer PRS_IRQ_DONE     = 0;
 localparam integer PRS_IRQ_ERROR    = 1;
-
-`endif

@@ -1,0 +1,130 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and worked only from the requirement and the plan. Each finding below is a
+case that failed on the plan, worked step by step. The plan was fixed as
+shown, and the last column names the test or run that covers the case in this
+repository, or says that none does yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-01
+     - K = 2,048 ends in a 32-group slice packed three rows to a lane row.
+       Lanes 32 to 95 still held the tables of an older slice, so two thirds
+       of those rows used the wrong activations.
+     - high
+     - The table builder writes each group of a packed tile into lanes g,
+       g + 32 and g + 64 in the same cycle.
+     - not yet covered
+   * - DR-02
+     - absmax = 1.0078125 and x = absmax / 2 give an exact product of
+       63.4999995 that rounds to 63.5 in FP32, so q depended on the
+       rounding path. A tiny absmax overflowed 127 / absmax in FP32.
+     - high
+     - q is the exact product rounded once, half to even. inv keeps an
+       integer exponent.
+     - not yet covered
+   * - DR-03
+     - Per-group terms 127 * 2^19, 1 and -127 * 2^19 summed to 0 in FP32
+       against a reference of about 1, and a result of 2^-127 was flushed
+       to zero.
+     - high
+     - Compensated two-sum accumulation in ascending K with a widened
+       exponent, and gradual underflow in the BF16 rounding.
+     - not yet covered
+   * - DR-04
+     - At LANES = 24 the plan cut slices differently, so the layout netlist
+       read a LANES = 96 stream wrongly.
+     - high
+     - Tiles and stream format are the same for every LANES. The narrow
+       array makes four quarter passes per tile and token.
+     - not yet covered
+   * - DR-05
+     - K = 16,448 and K = 1,000 were rejected because the plan required a
+       multiple of 128.
+     - high
+     - Any K from 128 to 32,768. Rows pad to a whole group, q is forced to
+       zero past K, the last scale group may be short.
+     - not yet covered
+   * - DR-06
+     - A job with B * K = 65,536 aborted by an illegal byte never freed its
+       scratchpad space, so the next job waited forever.
+     - high
+     - An error drains the issued AXI traffic and then clears every unit's
+       control state before the error record is written.
+     - not yet covered
+   * - DR-07
+     - SLVERR on the last write response of job j arrived after job j + 1
+       had written outputs.
+     - high
+     - Row blocks are committed one at a time in order across jobs, each
+       after the previous one's responses.
+     - not yet covered
+   * - DR-08
+     - The reported error depended on timing, for example SLVERR on one beat
+       against an illegal code earlier in the same burst.
+     - high
+     - RRESP is kept per beat and the decoder checks in stream order, so the
+       first error in the job's logical order is reported.
+     - not yet covered
+   * - DR-09
+     - With RVALID withheld on 10 % of cycles the port cannot be busy on 90 %
+       of job cycles, and the plan also idled the port while the first
+       table was built.
+     - high
+     - Every tile goes through the tile buffer with the first pass following
+       the writer. The target stands and the measured figure is reported
+       with the engine-caused idle count.
+     - not yet covered
+   * - DR-10
+     - The LANES = 24 layout was near 48,000 cells plus an enable mux on
+       every table flop.
+     - medium
+     - Table banks are clock-gated per lane and bank.
+     - not yet covered
+   * - DR-11
+     - A batch-1 job after a batch-8 job waited for a whole tile before its
+       first pass.
+     - medium
+     - The first pass follows the writer, and the next job's absmax pass
+       needs no scratchpad space.
+     - not yet covered
+   * - DR-12
+     - The plan used 1R1W RAMs that the platform does not offer at a useful
+       size.
+     - high
+     - Every RAM is single-port. The reorder buffer and tile buffer use
+       parity banks with a write skid, and accumulators hold eight rows of
+       one token per word.
+     - not yet covered
+   * - DR-13
+     - Build R per-group sums: a residual makes P_0 = 56,896 + 2^-9, which
+       rounds to 56,896 before the two-sum, so a later P_1 = -56,896 cancels
+       it and y = 0 against a reference of about 0.002.
+     - high
+     - In build R the product is kept as an exact (high, low) pair, the
+       high part enters the two-sum and the low part the error word.
+     - not yet covered (build R is not built yet)
+   * - DR-14
+     - Batch 1, K = 384, N = 256: row block 0's outputs could be written
+       before an illegal code in row 255 of the same, only tile was
+       decoded.
+     - high
+     - A row block is committed only after the decoder has accepted its
+       whole last tile without error.
+     - not yet covered
+   * - DR-15
+     - K = 128, N = 512 with slow write responses: row block 1 was written
+       before SLVERR on row block 0 came back.
+     - high
+     - A row block is committed only after every write response of the
+       previous row block came back OKAY.
+     - not yet covered

@@ -1,0 +1,254 @@
+// Bound checker of the table builder.
+module prs_tbl_chk #(
+    parameter integer JI_W     = 309,
+    parameter integer TC_W     = 102,
+    parameter integer JI_BATCH = 0,
+    parameter integer JI_K     = 21,
+    parameter integer VAL_W    = 10,
+    parameter integer DATA_W   = 400
+) (
+    input wire              clk,
+    input wire              rst_n,
+    input wire              prs_seq_flush,
+    /* verilator lint_off UNUSEDSIGNAL */  // K and batch of the job record only
+    input wire [2*JI_W-1:0] prs_seq_job_info,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire              prs_seq_tc_tbl_valid,
+    input wire              prs_tbl_tc_ready,
+    input wire [  TC_W-1:0] prs_seq_tc_tbl,
+    input wire [      31:0] prs_act_base,
+    input wire [       7:0] prs_act_tokens,
+    input wire              prs_tbl_sp_rd_valid,
+    input wire [      15:0] prs_tbl_sp_rd_addr,
+    input wire              prs_tbl_free_valid,
+    input wire [      16:0] prs_tbl_free_bytes,
+    input wire              prs_tbl_tw_valid,
+    input wire              prs_tbl_tw_bank,
+    input wire [       6:0] prs_tbl_tw_lane,
+    input wire              prs_tbl_tw_rep,
+    input wire [DATA_W-1:0] prs_tbl_tw_data,
+    input wire              prs_tbl_tdone,
+    input wire              prs_lut_trel,
+    // internal state
+    input wire [       1:0] prs_tbl_credits,
+    input wire              prs_tbl_issue_s0,
+    input wire              prs_tbl_take_s0,
+    input wire              prs_tbl_slot_s0,
+    input wire [       2:0] prs_tbl_token_s0,
+    input wire              prs_tbl_valid_s3,
+    input wire [       3:0] prs_tbl_left_s4
+);
+
+  localparam logic signed [VAL_W-1:0] MAX_ENTRY = 4 * 127;
+  localparam logic [6:0] LAST_LANE_PACKED = 7'd31;
+  localparam logic [6:0] LAST_LANE_UNPACKED = 7'd95;
+
+  function automatic bit entries_in_range(input logic [DATA_W-1:0] data);
+    logic signed [VAL_W-1:0] value;
+    for (int entry = 0; entry < DATA_W / VAL_W; entry++) begin
+      value = data[entry*VAL_W+:VAL_W];
+      if (value > MAX_ENTRY || value < -MAX_ENTRY) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // BANK OWNERSHIP MODEL
+  // A bank belongs to the array from its tdone to its trel, and releases come
+  // back in the order the banks were completed.
+  logic [1:0] held;
+  logic       release_bank;
+  logic [6:0] expected_lane;
+  logic       expected_bank;
+  logic       pass_rep;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held          <= 2'b00;
+      release_bank  <= 1'b0;
+      expected_lane <= 7'd0;
+      expected_bank <= 1'b0;
+      pass_rep      <= 1'b0;
+    end else if (prs_seq_flush) begin
+      held          <= 2'b00;
+      release_bank  <= 1'b0;
+      expected_lane <= 7'd0;
+      expected_bank <= 1'b0;
+      pass_rep      <= 1'b0;
+    end else begin
+      if (prs_tbl_tdone) begin
+        held[prs_tbl_tw_bank] <= 1'b1;
+      end
+      if (prs_lut_trel) begin
+        held[release_bank] <= 1'b0;
+        release_bank       <= !release_bank;
+      end
+      if (prs_tbl_tw_valid) begin
+        pass_rep      <= prs_tbl_tw_rep;
+        expected_lane <= prs_tbl_tdone ? 7'd0 : prs_tbl_tw_lane + 7'd1;
+        if (prs_tbl_tdone) begin
+          expected_bank <= !expected_bank;
+        end
+      end
+    end
+  end
+
+  // READ OWNER
+  logic       read_slot;
+  logic [2:0] read_token;
+
+  always_ff @(posedge clk) begin
+    if (prs_tbl_issue_s0) begin
+      read_slot  <= prs_tbl_slot_s0;
+      read_token <= prs_tbl_token_s0;
+    end
+  end
+
+  wire [15:0] read_k16 = read_slot ? prs_seq_job_info[JI_W+JI_K+:16] : prs_seq_job_info[JI_K+:16];
+  wire [3:0] read_batch = read_slot ? prs_seq_job_info[JI_W+JI_BATCH+:4]
+                                    : prs_seq_job_info[JI_BATCH+:4];
+  wire [15:0] read_base = read_slot ? prs_act_base[16+:16] : prs_act_base[0+:16];
+  wire [3:0] read_tokens = read_slot ? prs_act_tokens[4+:4] : prs_act_tokens[0+:4];
+  wire [19:0] read_k = {4'd0, read_k16};
+  wire [19:0] read_reserved = read_k * read_batch;
+  wire [15:0] read_offset = prs_tbl_sp_rd_addr - read_base;
+  wire [19:0] token_start = read_k * read_token;
+
+  // CREDITS
+  a_credits_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) prs_tbl_credits <= 2'd2);
+
+  a_take_needs_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) prs_tbl_take_s0 |-> prs_tbl_credits != 2'd0);
+
+  a_release_needs_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) prs_lut_trel |-> held[release_bank]);
+
+  // TABLE WRITES
+  a_write_bank_free :
+  assert property (@(posedge clk) disable iff (!rst_n) prs_tbl_tw_valid |-> !held[prs_tbl_tw_bank]);
+
+  a_write_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prs_tbl_tw_valid |-> (prs_tbl_tw_lane == expected_lane) && (prs_tbl_tw_bank == expected_bank));
+
+  a_write_rep_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (prs_tbl_tw_valid && expected_lane != 7'd0) |-> prs_tbl_tw_rep == pass_rep);
+
+  a_tdone_last_lane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prs_tbl_tw_valid |-> prs_tbl_tdone ==
+          (prs_tbl_tw_lane == (prs_tbl_tw_rep ? LAST_LANE_PACKED : LAST_LANE_UNPACKED)));
+
+  a_tdone_with_write :
+  assert property (@(posedge clk) disable iff (!rst_n) prs_tbl_tdone |-> prs_tbl_tw_valid);
+
+  a_entries_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) prs_tbl_tw_valid |-> entries_in_range(
+      prs_tbl_tw_data
+  ));
+
+  // SCRATCHPAD READS
+  a_read_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prs_tbl_sp_rd_valid |-> {4'd0, read_offset} < read_reserved);
+
+  a_read_own_token :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prs_tbl_sp_rd_valid |-> ({4'd0, read_offset} >= token_start) &&
+          ({4'd0, read_offset} < token_start + read_k));
+
+  a_read_token_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prs_tbl_sp_rd_valid |-> read_tokens > {1'b0, read_token});
+
+  a_chunk_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prs_tbl_valid_s3 |-> prs_tbl_left_s4 <= 4'd1);
+
+  // FREE
+  a_free_with_last_write :
+  assert property (@(posedge clk) disable iff (!rst_n) prs_tbl_free_valid |-> prs_tbl_tdone);
+
+  a_free_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prs_tbl_free_valid |-> (prs_tbl_free_bytes != 17'd0) && (prs_tbl_free_bytes <= 17'd65536));
+
+  // HANDSHAKE
+  a_command_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (prs_seq_tc_tbl_valid && !prs_tbl_tc_ready && !prs_seq_flush) |=>
+          (prs_seq_tc_tbl_valid && $stable(
+      prs_seq_tc_tbl
+  )));
+
+  // RESET AND FLUSH
+  // Checked from the second edge of a reset, because the flops start at
+  // random values in simulation and only a reset edge clears them.
+  logic reset_held;
+
+  always_ff @(posedge clk) begin
+    reset_held <= !rst_n;
+  end
+
+  a_reset_quiet :
+  assert property (@(posedge clk) disable iff (rst_n)
+      reset_held |-> !prs_tbl_tc_ready && !prs_tbl_sp_rd_valid && !prs_tbl_tw_valid &&
+          !prs_tbl_tdone && !prs_tbl_free_valid);
+
+  a_flush_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prs_seq_flush |=> (prs_tbl_credits == 2'd2) && !prs_tbl_tc_ready && !prs_tbl_sp_rd_valid &&
+          !prs_tbl_tw_valid && !prs_tbl_tdone && !prs_tbl_free_valid);
+
+  // COVERAGE
+  c_packed_table :
+  cover property (@(posedge clk) disable iff (!rst_n) prs_tbl_tdone && prs_tbl_tw_rep);
+
+  c_unpacked_table :
+  cover property (@(posedge clk) disable iff (!rst_n) prs_tbl_tdone && !prs_tbl_tw_rep);
+
+  c_both_banks_held :
+  cover property (@(posedge clk) disable iff (!rst_n) held == 2'b11);
+
+  c_free :
+  cover property (@(posedge clk) disable iff (!rst_n) prs_tbl_free_valid);
+
+endmodule
+
+bind prs_tbl prs_tbl_chk #(
+    .JI_W    (PRS_JI_W),
+    .TC_W    (PRS_TC_W),
+    .JI_BATCH(PRS_JI_BATCH),
+    .JI_K    (PRS_JI_K),
+    .VAL_W   (PRS_TBL_VAL_W),
+    .DATA_W  (PRS_TBL_DATA_W)
+) u_prs_tbl_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .prs_seq_flush       (prs_seq_flush),
+    .prs_seq_job_info    (prs_seq_job_info),
+    .prs_seq_tc_tbl_valid(prs_seq_tc_tbl_valid),
+    .prs_tbl_tc_ready    (prs_tbl_tc_ready),
+    .prs_seq_tc_tbl      (prs_seq_tc_tbl),
+    .prs_act_base        (prs_act_base),
+    .prs_act_tokens      (prs_act_tokens),
+    .prs_tbl_sp_rd_valid (prs_tbl_sp_rd_valid),
+    .prs_tbl_sp_rd_addr  (prs_tbl_sp_rd_addr),
+    .prs_tbl_free_valid  (prs_tbl_free_valid),
+    .prs_tbl_free_bytes  (prs_tbl_free_bytes),
+    .prs_tbl_tw_valid    (prs_tbl_tw_valid),
+    .prs_tbl_tw_bank     (prs_tbl_tw_bank),
+    .prs_tbl_tw_lane     (prs_tbl_tw_lane),
+    .prs_tbl_tw_rep      (prs_tbl_tw_rep),
+    .prs_tbl_tw_data     (prs_tbl_tw_data),
+    .prs_tbl_tdone       (prs_tbl_tdone),
+    .prs_lut_trel        (prs_lut_trel),
+    .prs_tbl_credits     (prs_tbl_credits),
+    .prs_tbl_issue_s0    (prs_tbl_issue_s0),
+    .prs_tbl_take_s0     (prs_tbl_take_s0),
+    .prs_tbl_slot_s0     (prs_tbl_slot_s0),
+    .prs_tbl_token_s0    (prs_tbl_token_s0),
+    .prs_tbl_valid_s3    (prs_tbl_valid_s3),
+    .prs_tbl_left_s4     (prs_tbl_left_s4)
+);

@@ -1,0 +1,1 @@
+dv/checkers/prs_tbl_chk.sv

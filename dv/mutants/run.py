@@ -1,0 +1,95 @@
+"""Applies each planted fault of mutants.tsv to a copy and runs its test.
+
+These faults are deliberate test bugs. A mutant is killed only when its test
+reports a failure. A build error removes nothing by itself and is reported,
+and a wall-clock time-out counts as a survivor.
+"""
+
+import argparse
+import csv
+import shutil
+import subprocess
+import sys
+import xml.etree.ElementTree as ET
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = Path(__file__).with_name("mutants.tsv")
+WORK = ROOT / "build" / "mutants"
+COPY = ["rtl", "dv", "Makefile"]
+
+
+def failures(results):
+    if not results.exists():
+        return None
+    root = ET.parse(results).getroot()
+    cases = root.findall(".//testcase")
+    if not cases:
+        return None
+    return sum(1 for case in cases
+               if case.find("failure") is not None or case.find("error") is not None)
+
+
+def run(row, timeout):
+    work = WORK / row["id"]
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    for name in COPY:
+        source = ROOT / name
+        if source.is_dir():
+            shutil.copytree(source, work / name,
+                            ignore=shutil.ignore_patterns("sim_build", "__pycache__", "results.xml"))
+        else:
+            shutil.copy(source, work / name)
+
+    path = work / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "line gone"
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+
+    test_dir, _, test_filter = row["test"].partition(":")
+    command = ["make", "-C", test_dir]
+    if test_filter:
+        command.append(f"COCOTB_TEST_FILTER={test_filter}")
+    try:
+        done = subprocess.run(command, cwd=work, capture_output=True, text=True,
+                              timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "survived (wall-clock time-out)"
+    (work / "log.txt").write_text(done.stdout + done.stderr)
+    failed = failures(work / test_dir / "results.xml")
+    if failed is None:
+        return "build error"
+    return "killed" if failed else "survived"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--units", nargs="*", help="run only these units' rows")
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+    rows = list(csv.DictReader(TABLE.open(), delimiter="\t"))
+    if args.units:
+        rows = [row for row in rows if row["unit"] in args.units]
+    if not rows:
+        print("no mutant rows selected")
+        return 1
+    bad = 0
+    for row in rows:
+        if not row["test"]:
+            outcome = "no catching test named"
+        else:
+            outcome = run(row, args.timeout)
+        print(f"{row['id']} {row['unit']:4} {row['kind']:8} {outcome}")
+        if outcome != "killed":
+            bad += 1
+    print(f"{len(rows) - bad} of {len(rows)} killed")
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

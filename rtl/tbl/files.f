@@ -1,0 +1,2 @@
+rtl/tbl/prs_tbl_entries.v
+rtl/tbl/prs_tbl.v
