@@ -101,8 +101,8 @@ Status back to the sequencer (pulses):
      - When
    * - ``prs_act_st_*``
      - slot, code, location
-     - once per job: code 0 after every token's absmax pass, or the first
-       activation error
+     - once per job: code 0 after both passes of every token have been
+       checked, or the first activation error
    * - ``prs_dec_st_*``
      - slot, code, location
      - once per tile after its last beat (for the job's last tile, after the

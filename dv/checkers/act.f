@@ -1,0 +1,3 @@
+dv/checkers/prs_act_chk.sv
+dv/checkers/prs_act_qbuf_chk.sv
+dv/checkers/prs_act_pack_chk.sv

@@ -1,0 +1,166 @@
+// Bound checker of the activation unit.
+module prs_act_chk #(
+    parameter integer ADDR_W = 40
+) (
+    input wire              clk,
+    input wire              rst_n,
+    input wire              prs_seq_act_valid,
+    input wire              prs_act_cmd_ready,
+    input wire              prs_seq_act_slot,
+    input wire              prs_act_ar_valid,
+    input wire              prs_seq_act_ar_ready,
+    input wire [ADDR_W-1:0] prs_act_ar_addr,
+    input wire [       7:0] prs_act_ar_len,
+    input wire              prs_seq_act_r_valid,
+    input wire              prs_seq_act_r_last,
+    input wire              prs_act_st_valid,
+    input wire [   2*4-1:0] prs_act_tokens,
+    input wire              prs_tbl_free_valid,
+    input wire [      16:0] prs_tbl_free_bytes,
+    input wire              prs_seq_flush,
+    input wire              prs_act_idle,
+    input wire              prs_act_tag_valid,
+    input wire              prs_act_tag_pop,
+    input wire [      16:0] prs_act_occupancy,
+    input wire [      15:0] prs_act_head,
+    input wire              prs_act_quant_valid_s3,
+    input wire              prs_act_slot_s3,
+    input wire [       2:0] prs_act_token_s3,
+    input wire [      15:0] prs_act_absmax_done,
+    input wire [      15:0] prs_act_tsum_done,
+    input wire              prs_act_q_valid_s10,
+    input wire [       9:0] prs_act_qbuf_count,
+    input wire [      15:0] prs_act_wr_ptr,
+    input wire [       5:0] prs_act_wr_bytes
+);
+
+  localparam [16:0] SPAD_BYTES = 17'd65536;
+
+  // RESET
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> (!prs_act_ar_valid && !prs_act_cmd_ready &&
+                                              !prs_act_st_valid));
+
+  // COMMAND HANDSHAKE
+  a_cmd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || prs_seq_flush)
+      (prs_seq_act_valid && !prs_act_cmd_ready) |=> (prs_seq_act_valid && $stable(
+      prs_seq_act_slot
+  )));
+
+  // AR CHANNEL
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (prs_act_ar_valid && !prs_seq_act_ar_ready) |=>
+      (prs_act_ar_valid && $stable(
+      prs_act_ar_addr
+  ) && $stable(
+      prs_act_ar_len
+  )));
+
+  a_ar_len :
+  assert property (@(posedge clk) disable iff (!rst_n) prs_act_ar_valid |-> (prs_act_ar_len < 8'd16));
+
+  a_ar_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prs_act_ar_valid |-> (prs_act_ar_addr[5:0] == 6'd0));
+
+  a_ar_4k :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prs_act_ar_valid |-> ({1'b0, prs_act_ar_addr[11:0]} + {prs_act_ar_len[5:0] + 7'd1, 6'd0} <=
+                            13'd4096));
+
+  // R CHANNEL
+  // Every beat belongs to a burst that was requested, and the burst ends
+  // where its length says.
+  a_r_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) prs_seq_act_r_valid |-> prs_act_tag_valid);
+
+  a_r_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prs_seq_act_r_valid |-> (prs_seq_act_r_last == prs_act_tag_pop));
+
+  a_idle_means_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prs_act_idle |-> (!prs_act_ar_valid && !prs_act_tag_valid));
+
+  // SCRATCHPAD SPACE
+  a_occupancy_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) prs_act_occupancy <= SPAD_BYTES);
+
+  a_free_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n || prs_seq_flush)
+      prs_tbl_free_valid |-> (prs_tbl_free_bytes <= prs_act_occupancy));
+
+  // New bytes land between the oldest reserved byte and the head.
+  wire [15:0] oldest = prs_act_head - prs_act_occupancy[15:0];
+  wire [15:0] write_offset = prs_act_wr_ptr - oldest;
+
+  a_write_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n || prs_seq_flush)
+      (prs_act_wr_bytes != 6'd0) |->
+      (({1'b0, write_offset} + {11'd0, prs_act_wr_bytes}) <= prs_act_occupancy));
+
+  // BUFFERS
+  a_qbuf_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prs_act_q_valid_s10 |-> (prs_act_qbuf_count < 10'd512));
+
+  // ORDER OF RESULTS
+  a_absmax_before_quant :
+  assert property (@(posedge clk) disable iff (!rst_n || prs_seq_flush)
+      prs_act_quant_valid_s3 |=> prs_act_absmax_done[$past(
+      {prs_act_slot_s3, prs_act_token_s3}
+  )]);
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < 2; slot = slot + 1) begin : g_slot
+      wire [3:0] count = prs_act_tokens[slot*4+:4];
+
+      a_tokens_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) count <= 4'd8);
+
+      a_tsum_before_count :
+      assert property (@(posedge clk) disable iff (!rst_n || prs_seq_flush) ((count != $past(
+          count
+      )) && (count != 4'd0)) |-> prs_act_tsum_done[slot*8+{28'd0, count}-1]);
+    end
+  endgenerate
+
+endmodule
+
+bind prs_act prs_act_chk #(
+    .ADDR_W(ADDR_W)
+) u_prs_act_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .prs_seq_act_valid     (prs_seq_act_valid),
+    .prs_act_cmd_ready     (prs_act_cmd_ready),
+    .prs_seq_act_slot      (prs_seq_act_slot),
+    .prs_act_ar_valid      (prs_act_ar_valid),
+    .prs_seq_act_ar_ready  (prs_seq_act_ar_ready),
+    .prs_act_ar_addr       (prs_act_ar_addr),
+    .prs_act_ar_len        (prs_act_ar_len),
+    .prs_seq_act_r_valid   (prs_seq_act_r_valid),
+    .prs_seq_act_r_last    (prs_seq_act_r_last),
+    .prs_act_st_valid      (prs_act_st_valid),
+    .prs_act_tokens        (prs_act_tokens),
+    .prs_tbl_free_valid    (prs_tbl_free_valid),
+    .prs_tbl_free_bytes    (prs_tbl_free_bytes),
+    .prs_seq_flush         (prs_seq_flush),
+    .prs_act_idle          (prs_act_idle),
+    .prs_act_tag_valid     (prs_act_tag_valid),
+    .prs_act_tag_pop       (prs_act_tag_pop),
+    .prs_act_occupancy     (prs_act_occupancy),
+    .prs_act_head          (prs_act_head),
+    .prs_act_quant_valid_s3(prs_act_quant_valid_s3),
+    .prs_act_slot_s3       (prs_act_slot_s3),
+    .prs_act_token_s3      (prs_act_token_s3),
+    .prs_act_absmax_done   (prs_act_absmax_done),
+    .prs_act_tsum_done     (prs_act_tsum_done),
+    .prs_act_q_valid_s10   (prs_act_q_valid_s10),
+    .prs_act_qbuf_count    (prs_act_qbuf_count),
+    .prs_act_wr_ptr        (prs_act_wr_ptr),
+    .prs_act_wr_bytes      (prs_act_wr_bytes)
+);

@@ -1,0 +1,17 @@
+REPO := $(abspath ../../..)
+
+SIM ?= verilator
+TOPLEVEL_LANG = verilog
+COCOTB_TOPLEVEL = prs_act
+COCOTB_TEST_MODULES = test_act
+SIM_BUILD = $(REPO)/build/act/sim_build
+export COCOTB_RANDOM_SEED ?= 20250101
+
+SOURCE_LISTS = rtl/common/files.f rtl/act/files.f dv/checkers/common.f dv/checkers/act.f
+VERILOG_SOURCES = $(addprefix $(REPO)/,$(shell cd $(REPO) && cat $(SOURCE_LISTS)))
+
+COMPILE_ARGS += -I$(REPO)/rtl/include --assert --x-assign unique --x-initial unique
+COMPILE_ARGS += -Wno-fatal -Wno-WIDTHEXPAND -Wno-SYNCASYNCNET -GBUILD_R=1
+COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+7
+
+include $(shell cocotb-config --makefiles)/Makefile.sim
