@@ -204,6 +204,32 @@ A bundle carries up to three closed spans:
   row block, in position 0 unpacked and position j packed.
 - ``end`` marks the last bundle of a pass, and a pass that closes no span
   sends one bundle with an empty mask and ``end`` set.
+- ``prs_lut_sp_row`` is one 24-bit value, the job row of position 0: 256 * rb
+  plus the lane row (unpacked) or three times the lane row (packed). In a
+  packed tile position j holds row + j, and in an unpacked tile every position
+  belongs to that row.
 
 The array holds ``PRS_DQ_CREDITS`` credits and spends one on each bundle it
 emits, so a lane row enters the array only when its bundle has room.
+
+Tile buffer
+~~~~~~~~~~~
+
+The array keeps two tiles in two halves of a buffer made of two single-port
+banks, one for even and one for odd lane rows. The decoder writes a tile into
+the half its tile command was given, through a two-entry write queue. The
+queue head is written when no read uses its bank in that cycle, because a read
+always wins. The first pass of a tile reads a lane row only after it has
+reached the RAM, and every later pass replays the whole tile.
+
+These rules were checked with a cycle-by-cycle model of the buffer (tiles of
+up to four lane rows, three passes, both halves) and are needed for it to
+pass:
+
+- A half is marked filled when its last lane row is taken. The writer takes
+  no lane row for a filled half, even while it is still being read, because
+  the lane row belongs to the next tile.
+- A half is released by the read of its last lane row in its last pass, one
+  cycle after that lane row entered, so the next tile cannot be written under
+  the read.
+

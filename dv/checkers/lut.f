@@ -1,0 +1,3 @@
+dv/checkers/prs_lut_tilebuf_chk.sv
+dv/checkers/prs_lut_ctrl_chk.sv
+dv/checkers/prs_lut_acc_chk.sv

@@ -1,0 +1,64 @@
+// Bound checker of the span accumulate stage.
+module prs_lut_acc_chk #(
+    parameter integer ACC_W  = 32,
+    parameter integer FRAC_W = 0
+) (
+    input wire               clk,
+    input wire               rst_n,
+    input wire               read_now,
+    input wire               ram_we,
+    input wire               prs_lut_sp_valid,
+    input wire [        2:0] prs_lut_sp_mask,
+    input wire [3*ACC_W-1:0] prs_lut_sp_value,
+    input wire               prs_lut_sp_end,
+    input wire               group_s8
+);
+
+  localparam integer ROW_SUM_W = 23;  // K = 32,768
+  localparam integer THIRD_W = 15;
+
+  // ACCUMULATOR PORT
+  a_port_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(read_now && ram_we));
+
+  // SPANS
+  a_empty_only_at_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (prs_lut_sp_valid && (prs_lut_sp_mask == 3'b000)) |-> prs_lut_sp_end);
+
+  // PARTIAL SUM WIDTHS
+  // A value must be the sign extension of its stated width.
+  genvar position;
+  generate
+    for (position = 0; position < 3; position = position + 1) begin : g_position
+      wire [ACC_W-1:0] value = prs_lut_sp_value[position*ACC_W+:ACC_W];
+      wire [ACC_W-1:0] top_row = value >> (FRAC_W + ROW_SUM_W - 1);
+      wire [ACC_W-1:0] top_third = value >> (FRAC_W + THIRD_W - 1);
+      wire fits_row = (top_row == 0) || (top_row == ({ACC_W{1'b1}} >> (FRAC_W + ROW_SUM_W - 1)));
+      wire fits_third = (top_third == 0)
+          || (top_third == ({ACC_W{1'b1}} >> (FRAC_W + THIRD_W - 1)));
+
+      a_value_width :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (prs_lut_sp_valid && prs_lut_sp_mask[position]) |-> ($past(
+          group_s8
+      ) ? fits_third : fits_row));
+    end
+  endgenerate
+
+endmodule
+
+bind prs_lut_acc prs_lut_acc_chk #(
+    .ACC_W (ACC_W),
+    .FRAC_W(FRAC_W)
+) u_prs_lut_acc_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .read_now        (read_now),
+    .ram_we          (ram_we),
+    .prs_lut_sp_valid(prs_lut_sp_valid),
+    .prs_lut_sp_mask (prs_lut_sp_mask),
+    .prs_lut_sp_value(prs_lut_sp_value),
+    .prs_lut_sp_end  (prs_lut_sp_end),
+    .group_s8        (group_s8)
+);

@@ -1,0 +1,332 @@
+// Span accumulate: slice sums, row accumulators and span bundles.
+module prs_lut_acc #(
+    parameter integer ACC_W      = 32,
+    parameter integer FRAC_W     = 0,   // fraction bits of the accumulators
+    parameter integer THIRD_W    = 15,
+    parameter integer ROW_W      = 8,
+    parameter integer ACC_ADDR_W = 8
+) (
+    input  wire                  clk,
+    input  wire                  rst_n,
+    input  wire                  prs_seq_flush,
+    // control at s5
+    input  wire                  prs_lut_valid_s5,
+    input  wire                  prs_lut_emit_s5,
+    input  wire                  prs_lut_end_s5,
+    input  wire [           2:0] prs_lut_mask_s5,
+    input  wire                  prs_lut_group_s5,
+    input  wire                  prs_lut_packed_s5,
+    input  wire                  prs_lut_rb_first_s5,
+    input  wire [           2:0] prs_lut_token_s5,
+    input  wire [           7:0] prs_lut_rb_s5,
+    input  wire [     ROW_W-1:0] prs_lut_r0_s5,
+    input  wire [           1:0] prs_lut_nrows_s5,
+    input  wire                  prs_lut_new_a_s5,
+    input  wire                  prs_lut_straddle_s5,
+    input  wire                  prs_lut_write_a_s5,
+    input  wire                  prs_lut_write_b_s5,
+    input  wire                  prs_lut_read_s5,
+    input  wire [ACC_ADDR_W-1:0] prs_lut_addr_a_s5,
+    input  wire [ACC_ADDR_W-1:0] prs_lut_addr_b_s5,
+    // third sums at s6
+    input  wire [ 3*THIRD_W-1:0] prs_lut_third_s6,
+    // spans
+    output reg                   prs_lut_sp_valid,
+    output reg  [           2:0] prs_lut_sp_mask,
+    output reg  [   3*ACC_W-1:0] prs_lut_sp_value,
+    output reg  [          23:0] prs_lut_sp_row,
+    output reg  [           2:0] prs_lut_sp_token,
+    output reg                   prs_lut_sp_end
+);
+
+  localparam integer ROWS_PER_WORD = 8;
+  localparam integer WORD_W = ROWS_PER_WORD * ACC_W;
+  localparam integer SLICE_W = THIRD_W + 2;  // three thirds of one row
+
+  // S6 CONTROL
+  reg                  valid_s6;
+  reg                  emit_s6;
+  reg                  end_s6;
+  reg [           2:0] mask_s6;
+  reg                  group_s6;
+  reg                  packed_s6;
+  reg                  rb_first_s6;
+  reg [           2:0] token_s6;
+  reg [           7:0] rb_s6;
+  reg [     ROW_W-1:0] r0_s6;
+  reg [           1:0] nrows_s6;
+  reg                  new_a_s6;
+  reg                  straddle_s6;
+  reg                  write_a_s6;
+  reg                  write_b_s6;
+  reg                  read_s6;
+  reg [ACC_ADDR_W-1:0] addr_a_s6;
+  reg [ACC_ADDR_W-1:0] addr_b_s6;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s6 <= 1'b0;
+    end else if (prs_seq_flush) begin
+      valid_s6 <= 1'b0;
+    end else begin
+      valid_s6 <= prs_lut_valid_s5;
+    end
+  end
+
+  always @(posedge clk) begin
+    emit_s6     <= prs_lut_emit_s5;
+    end_s6      <= prs_lut_end_s5;
+    mask_s6     <= prs_lut_mask_s5;
+    group_s6    <= prs_lut_group_s5;
+    packed_s6   <= prs_lut_packed_s5;
+    rb_first_s6 <= prs_lut_rb_first_s5;
+    token_s6    <= prs_lut_token_s5;
+    rb_s6       <= prs_lut_rb_s5;
+    r0_s6       <= prs_lut_r0_s5;
+    nrows_s6    <= prs_lut_nrows_s5;
+    new_a_s6    <= prs_lut_new_a_s5;
+    straddle_s6 <= prs_lut_straddle_s5;
+    write_a_s6  <= prs_lut_write_a_s5;
+    write_b_s6  <= prs_lut_write_b_s5;
+    read_s6     <= prs_lut_valid_s5 && prs_lut_read_s5;
+    addr_a_s6   <= prs_lut_addr_a_s5;
+    addr_b_s6   <= prs_lut_addr_b_s5;
+  end
+
+  // ACCUMULATOR RAM
+  // Reads and writes never meet, because entry reserves the port for both.
+  reg write_a_valid_s9;
+  reg [ACC_ADDR_W-1:0] write_a_addr_s9;
+  reg [WORD_W-1:0] write_a_data_s9;
+  reg write_b_valid_s9;
+  reg [ACC_ADDR_W-1:0] write_b_addr_s9;
+  reg [WORD_W-1:0] write_b_data_s9;
+  reg write_b_valid_s10;
+  reg [ACC_ADDR_W-1:0] write_b_addr_s10;
+  reg [WORD_W-1:0] write_b_data_s10;
+
+  wire read_now = prs_lut_valid_s5 && prs_lut_read_s5;
+  wire [ACC_ADDR_W-1:0] read_addr = prs_lut_new_a_s5 ? prs_lut_addr_a_s5 : prs_lut_addr_b_s5;
+  wire ram_we = write_a_valid_s9 || write_b_valid_s10;
+  wire [ACC_ADDR_W-1:0] ram_addr = write_a_valid_s9 ? write_a_addr_s9
+                                 : write_b_valid_s10 ? write_b_addr_s10
+                                 : read_addr;
+  wire [WORD_W-1:0] ram_wdata = write_a_valid_s9 ? write_a_data_s9 : write_b_data_s10;
+  wire [WORD_W-1:0] ram_rdata;
+
+  prs_ram_sp #(
+      .DEPTH (256),
+      .WIDTH (WORD_W),
+      .ADDR_W(ACC_ADDR_W)
+  ) u_ram (
+      .clk  (clk),
+      .ce   (ram_we || read_now),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
+  );
+
+  // SLICE SUMS
+  wire signed [THIRD_W-1:0] third_0 = prs_lut_third_s6[0*THIRD_W+:THIRD_W];
+  wire signed [THIRD_W-1:0] third_1 = prs_lut_third_s6[1*THIRD_W+:THIRD_W];
+  wire signed [THIRD_W-1:0] third_2 = prs_lut_third_s6[2*THIRD_W+:THIRD_W];
+  wire signed [SLICE_W-1:0] row_sum = {{2{third_0[THIRD_W-1]}}, third_0}
+      + {{2{third_1[THIRD_W-1]}}, third_1} + {{2{third_2[THIRD_W-1]}}, third_2};
+
+  reg [SLICE_W-1:0] part_s7[0:2];
+  reg [WORD_W-1:0] read_word_s7;
+
+  // S7 CONTROL
+  reg valid_s7;
+  reg emit_s7;
+  reg end_s7;
+  reg [2:0] mask_s7;
+  reg group_s7;
+  reg rb_first_s7;
+  reg [2:0] token_s7;
+  reg [7:0] rb_s7;
+  reg [ROW_W-1:0] r0_s7;
+  reg [1:0] nrows_s7;
+  reg new_a_s7;
+  reg straddle_s7;
+  reg write_a_s7;
+  reg write_b_s7;
+  reg [ACC_ADDR_W-1:0] addr_a_s7;
+  reg [ACC_ADDR_W-1:0] addr_b_s7;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s7 <= 1'b0;
+    end else if (prs_seq_flush) begin
+      valid_s7 <= 1'b0;
+    end else begin
+      valid_s7 <= valid_s6;
+    end
+  end
+
+  always @(posedge clk) begin
+    part_s7[0] <= (packed_s6 || group_s6) ? {{2{third_0[THIRD_W-1]}}, third_0} : row_sum;
+    part_s7[1] <= {{2{third_1[THIRD_W-1]}}, third_1};
+    part_s7[2] <= {{2{third_2[THIRD_W-1]}}, third_2};
+    if (read_s6) begin
+      read_word_s7 <= ram_rdata;
+    end
+    emit_s7     <= emit_s6;
+    end_s7      <= end_s6;
+    mask_s7     <= mask_s6;
+    group_s7    <= group_s6;
+    rb_first_s7 <= rb_first_s6;
+    token_s7    <= token_s6;
+    rb_s7       <= rb_s6;
+    r0_s7       <= r0_s6;
+    nrows_s7    <= nrows_s6;
+    new_a_s7    <= new_a_s6;
+    straddle_s7 <= straddle_s6;
+    write_a_s7  <= write_a_s6;
+    write_b_s7  <= write_b_s6;
+    addr_a_s7   <= addr_a_s6;
+    addr_b_s7   <= addr_b_s6;
+  end
+
+  // ROW ACCUMULATE
+  // The window holds the lane row's first word and the next one. A word the
+  // lane row did not start is still in the current-word register.
+  reg [WORD_W-1:0] current_word;
+  wire [WORD_W-1:0] fresh_word = rb_first_s7 ? {WORD_W{1'b0}} : read_word_s7;
+  wire [WORD_W-1:0] base_a = new_a_s7 ? fresh_word : current_word;
+  wire [2*WORD_W-1:0] window = {fresh_word, base_a};
+  wire [2:0] lane0_s7 = r0_s7[2:0];
+  wire [2*WORD_W-1:0] window_sum;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < 2 * ROWS_PER_WORD; lane = lane + 1) begin : g_lane
+      wire [3:0] offset = lane[3:0] - {1'b0, lane0_s7};
+      wire hit_0 = (offset == 4'd0);
+      wire hit_1 = (offset == 4'd1) && (nrows_s7 != 2'd1);
+      wire hit_2 = (offset == 4'd2) && (nrows_s7 == 2'd3);
+      wire [SLICE_W-1:0] part = hit_0 ? part_s7[0] : hit_1 ? part_s7[1] : hit_2 ? part_s7[2]
+                                 : {SLICE_W{1'b0}};
+      wire [ACC_W-1:0] addend = {
+        {(ACC_W - SLICE_W - FRAC_W) {part[SLICE_W-1]}}, part, {FRAC_W{1'b0}}
+      };
+      assign window_sum[lane*ACC_W+:ACC_W] = window[lane*ACC_W+:ACC_W] + addend;
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (valid_s7 && !group_s7) begin
+      current_word <= straddle_s7 ? window_sum[WORD_W+:WORD_W] : window_sum[0+:WORD_W];
+    end
+  end
+
+  // S8
+  reg                  valid_s8;
+  reg                  emit_s8;
+  reg                  end_s8;
+  reg [           2:0] mask_s8;
+  reg                  group_s8;
+  reg [           2:0] token_s8;
+  reg [           7:0] rb_s8;
+  reg [     ROW_W-1:0] r0_s8;
+  reg                  write_a_s8;
+  reg                  write_b_s8;
+  reg [ACC_ADDR_W-1:0] addr_a_s8;
+  reg [ACC_ADDR_W-1:0] addr_b_s8;
+  reg [   SLICE_W-1:0] part_s8    [0:2];
+  reg [  2*WORD_W-1:0] window_s8;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s8 <= 1'b0;
+    end else if (prs_seq_flush) begin
+      valid_s8 <= 1'b0;
+    end else begin
+      valid_s8 <= valid_s7;
+    end
+  end
+
+  always @(posedge clk) begin
+    emit_s8    <= emit_s7;
+    end_s8     <= end_s7;
+    mask_s8    <= mask_s7;
+    group_s8   <= group_s7;
+    token_s8   <= token_s7;
+    rb_s8      <= rb_s7;
+    r0_s8      <= r0_s7;
+    write_a_s8 <= write_a_s7;
+    write_b_s8 <= write_b_s7;
+    addr_a_s8  <= addr_a_s7;
+    addr_b_s8  <= addr_b_s7;
+    part_s8[0] <= part_s7[0];
+    part_s8[1] <= part_s7[1];
+    part_s8[2] <= part_s7[2];
+    window_s8  <= window_sum;
+  end
+
+  // SPAN VALUES
+  wire [2:0] lane0_s8 = r0_s8[2:0];
+  wire [3*ACC_W-1:0] span_value;
+
+  genvar position;
+  generate
+    for (position = 0; position < 3; position = position + 1) begin : g_position
+      wire [3:0] lane_index = {1'b0, lane0_s8} + position;
+      wire [ACC_W-1:0] row_value = window_s8[lane_index*ACC_W+:ACC_W];
+      wire [SLICE_W-1:0] part = part_s8[position];
+      wire [ACC_W-1:0] group_value = {
+        {(ACC_W - SLICE_W - FRAC_W) {part[SLICE_W-1]}}, part, {FRAC_W{1'b0}}
+      };
+      assign span_value[position*ACC_W+:ACC_W] = group_s8 ? group_value : row_value;
+    end
+  endgenerate
+
+  // OUTPUTS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prs_lut_sp_valid  <= 1'b0;
+      prs_lut_sp_mask   <= 3'b000;
+      prs_lut_sp_value  <= {(3 * ACC_W) {1'b0}};
+      prs_lut_sp_row    <= 24'd0;
+      prs_lut_sp_token  <= 3'd0;
+      prs_lut_sp_end    <= 1'b0;
+      write_a_valid_s9  <= 1'b0;
+      write_b_valid_s9  <= 1'b0;
+      write_b_valid_s10 <= 1'b0;
+    end else if (prs_seq_flush) begin
+      prs_lut_sp_valid  <= 1'b0;
+      prs_lut_sp_mask   <= 3'b000;
+      prs_lut_sp_value  <= {(3 * ACC_W) {1'b0}};
+      prs_lut_sp_row    <= 24'd0;
+      prs_lut_sp_token  <= 3'd0;
+      prs_lut_sp_end    <= 1'b0;
+      write_a_valid_s9  <= 1'b0;
+      write_b_valid_s9  <= 1'b0;
+      write_b_valid_s10 <= 1'b0;
+    end else begin
+      prs_lut_sp_valid <= valid_s8 && emit_s8;
+      if (valid_s8 && emit_s8) begin
+        prs_lut_sp_mask  <= mask_s8;
+        prs_lut_sp_value <= span_value;
+        prs_lut_sp_row   <= {8'd0, rb_s8, r0_s8};
+        prs_lut_sp_token <= token_s8;
+        prs_lut_sp_end   <= end_s8;
+      end
+      write_a_valid_s9  <= valid_s8 && write_a_s8;
+      write_b_valid_s9  <= valid_s8 && write_b_s8;
+      write_b_valid_s10 <= write_b_valid_s9;
+    end
+  end
+
+  // WRITE-BACK DATA
+  always @(posedge clk) begin
+    write_a_addr_s9  <= addr_a_s8;
+    write_a_data_s9  <= window_s8[0+:WORD_W];
+    write_b_addr_s9  <= addr_b_s8;
+    write_b_data_s9  <= window_s8[WORD_W+:WORD_W];
+    write_b_addr_s10 <= write_b_addr_s9;
+    write_b_data_s10 <= write_b_data_s9;
+  end
+
+endmodule
