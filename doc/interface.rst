@@ -148,7 +148,7 @@ registers. Reset values are zero unless given.
    * - 0x030
      - RING_TAIL
      - RO
-     - [15:0] index of the next descriptor the engine will start
+     - [15:0] index of the next descriptor the engine will read
    * - 0x034
      - RING_DONE
      - RO
@@ -582,6 +582,9 @@ Outcome of an error:
 - It then writes the error record over the failing job's slot (except for
   code 0x31), sets ERR_CODE, ERR_LOC and ERR_JOB, advances RING_DONE and
   RING_TAIL past the failing slot, sets STATUS.HALTED and IRQ_STATUS.ERROR.
+- The record of a descriptor read error (code 0x01) carries TAG 0, because
+  the descriptor was never read. If the error record's own write answers an
+  error, the registers report code 0x31 at the record address instead.
 - Writing CTRL.RESUME then clears HALTED and the engine continues from the
   next descriptor. RESUME written while not halted has no effect.
 

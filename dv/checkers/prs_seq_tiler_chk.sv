@@ -1,0 +1,88 @@
+// Bound checker of the tile command generator.
+module prs_seq_tiler_chk #(
+    parameter integer TC_W = 102
+) (
+    input wire            clk,
+    input wire            rst_n,
+    input wire            flush,
+    input wire            push,
+    input wire            all_ready,
+    input wire [TC_W-1:0] tile_out
+);
+
+  `include "prs_defs.vh"
+  `include "prs_cmd.vh"
+
+  // REFERENCE FIELDS
+  // Plain division is fine here, because the checker is never synthesized.
+  wire    [8:0] rows = tile_out[PRS_TC_ROWS+:9];
+  wire    [8:0] kw = tile_out[PRS_TC_KW+:9];
+  wire    [6:0] slice = tile_out[PRS_TC_SLICE+:7];
+  wire    [1:0] pack = tile_out[PRS_TC_PACK+:2];
+  wire    [1:0] smode = tile_out[PRS_TC_SMODE+:2];
+  wire          rb_last = tile_out[PRS_TC_RB_LAST];
+  wire          job_first = tile_out[PRS_TC_JOB_FIRST];
+
+  integer       groups;
+  integer       scale_groups;
+  integer       gpb;
+  integer       entries;
+  always @(*) begin
+    groups       = (kw + 3) / 4;
+    scale_groups = (kw + 127) / 128;
+    gpb          = (pack == PRS_PACK_2BIT) ? 64 : (pack == PRS_PACK_5T) ? 80 : 96;
+    case (smode)
+      PRS_SCALE_TENSOR: entries = job_first ? 1 : 0;
+      PRS_SCALE_ROW:    entries = rb_last ? rows : 0;
+      default:          entries = rows * scale_groups;
+    endcase
+  end
+
+  // QUEUES
+  a_push_all :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> all_ready);
+
+  // TILE FIELDS
+  a_shape :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      push |-> (rows >= 1) && (rows <= 256) && (kw >= 1) && (kw <= 384) && (pack <= 2) && (smode <= 2) &&
+               (tile_out[PRS_TC_K0+:15] == slice * 384) &&
+               (tile_out[PRS_TC_RB_FIRST] == (slice == 0)) &&
+               (!tile_out[PRS_TC_JOB_FIRST] || (tile_out[PRS_TC_RB+:8] == 0 && slice == 0)));
+
+  a_groups :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      push |-> (tile_out[PRS_TC_GROUPS+:7] == groups) && (tile_out[PRS_TC_PACKED] == (groups <= 32)));
+
+  a_lrows :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      push |-> (tile_out[PRS_TC_LROWS+:9] == ((groups <= 32) ? (rows + 2) / 3 : rows)));
+
+  a_weight_beats :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      push |-> (tile_out[PRS_TC_WT_BEATS+:9] == (rows * groups + gpb - 1) / gpb));
+
+  a_scale_beats :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      push |-> (tile_out[PRS_TC_MS_BEATS+:5] == (entries + 31) / 32));
+
+  a_offset_beats :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      push |-> ((tile_out[PRS_TC_MO_BEATS+:4] == 0) || (tile_out[PRS_TC_MO_BEATS+:4] == (entries + 63) / 64)));
+
+  a_residual_beats :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      push |-> ((tile_out[PRS_TC_MR_BEATS+:6] == 0) || (tile_out[PRS_TC_MR_BEATS+:6] == (rows + 6) / 7)));
+
+endmodule
+
+bind prs_seq_tiler prs_seq_tiler_chk #(
+    .TC_W(TC_W)
+) u_prs_seq_tiler_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .flush    (flush),
+    .push     (push),
+    .all_ready(all_ready),
+    .tile_out (tile_out)
+);
