@@ -2,10 +2,17 @@
 
 // Build D leaves the correction streams and the token sums unconnected, because
 // the correction unit exists only in build R.
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/prs_top.v" -match "*prs_seq_tc_cor*"
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/prs_top.v" -match "*prs_dec_of_*"
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/prs_top.v" -match "*prs_dec_rs_*"
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/top/prs_top.v" -match "*prs_act_tsum*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/prs_top.v" -match "*prs_seq_tc_cor*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/prs_top.v" -match "*prs_dec_of_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/prs_top.v" -match "*prs_dec_rs_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/prs_top.v" -match "*prs_act_tsum*"
 
 // The AXI4-Lite protection inputs carry no meaning for these registers.
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*s_axil_*prot*"
+
+// Every module includes the shared constant files whole and uses a few.
+lint_off -rule UNUSEDPARAM -file "*rtl/include/*.vh"
+
+// The synchronizer's last stage is the asynchronous reset of the whole block,
+// and it is itself clocked from the stage before it.
+lint_off -rule SYNCASYNCNET -file "*rtl/common/prs_sync_rst.v"

@@ -9,22 +9,31 @@ module prs_fifo_chk #(
     input wire             clear,
     input wire             in_valid,
     input wire             in_ready,
+    /* verilator lint_off UNUSEDSIGNAL */  // bound for waveform debug only
     input wire [WIDTH-1:0] in_data,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire             out_valid,
     input wire             out_ready,
     input wire [WIDTH-1:0] out_data,
     input wire [CNT_W-1:0] count
 );
 
+  localparam [CNT_W-1:0] FULL = DEPTH[CNT_W-1:0];
+  localparam [CNT_W-1:0] EMPTY = {CNT_W{1'b0}};
+  localparam [CNT_W-1:0] ONE = {{(CNT_W - 1) {1'b0}}, 1'b1};
+
+  wire [CNT_W-1:0] count_in = (in_valid && in_ready) ? ONE : EMPTY;
+  wire [CNT_W-1:0] count_out = (out_valid && out_ready) ? ONE : EMPTY;
+
   // OCCUPANCY
   a_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) count <= FULL);
 
   a_full_no_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) (count == DEPTH) |-> !in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) (count == FULL) |-> !in_ready);
 
   a_empty_no_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) (count == 0) |-> !out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) (count == EMPTY) |-> !out_valid);
 
   // ORDER
   // The head entry stays put until it is popped.
@@ -34,8 +43,7 @@ module prs_fifo_chk #(
 
   a_count_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !clear |=> (count == $past(count) + ($past(in_valid && in_ready) ? 1 : 0)
-                  - ($past(out_valid && out_ready) ? 1 : 0)));
+      !clear |=> (count == $past(count + count_in - count_out)));
 
 endmodule
 

@@ -1,0 +1,1 @@
+dv/checkers/prs_dec_chk.sv

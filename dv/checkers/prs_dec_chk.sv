@@ -1,0 +1,336 @@
+// Bound assertions of the weight decoder.
+module prs_dec_chk #(
+    parameter integer BUILD_R = 0,
+    parameter integer ADDR_W  = 40
+) (
+    clk,
+    rst_n,
+    prs_seq_tc_dec_valid,
+    prs_dec_tc_ready,
+    prs_seq_tc_dec,
+    prs_wf_valid,
+    prs_dec_wf_ready,
+    prs_wf_last,
+    prs_wf_slot,
+    prs_dec_lr_valid,
+    prs_lut_lr_ready,
+    prs_dec_lr_data,
+    prs_dec_sc_valid,
+    prs_dq_sc_ready,
+    prs_dec_sc_data,
+    prs_dec_of_valid,
+    prs_cor_of_ready,
+    prs_dec_of_data,
+    prs_dec_rs_valid,
+    prs_cor_rs_ready,
+    prs_dec_rs_data,
+    prs_dec_st_valid,
+    prs_dec_st_slot,
+    prs_dec_st_code,
+    prs_dec_st_loc,
+    prs_seq_flush,
+    lr_tile_end,
+    gb_beats,
+    gb_in_tile,
+    gb_head_first,
+    lr_count,
+    sc_count,
+    of_count,
+    rs_count,
+    stopped,
+    draining,
+    beat_take,
+    cur_slot
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared constants, few used here
+  `include "prs_defs.vh"
+  `include "prs_cmd.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire prs_seq_tc_dec_valid;
+  input wire prs_dec_tc_ready;
+  input wire [PRS_TC_W-1:0] prs_seq_tc_dec;
+  input wire prs_wf_valid;
+  input wire prs_dec_wf_ready;
+  input wire prs_wf_last;
+  input wire prs_wf_slot;
+  input wire prs_dec_lr_valid;
+  input wire prs_lut_lr_ready;
+  input wire [PRS_LROW_W-1:0] prs_dec_lr_data;
+  input wire prs_dec_sc_valid;
+  input wire prs_dq_sc_ready;
+  input wire [PRS_BEAT_W-1:0] prs_dec_sc_data;
+  input wire prs_dec_of_valid;
+  input wire prs_cor_of_ready;
+  input wire [PRS_BEAT_W-1:0] prs_dec_of_data;
+  input wire prs_dec_rs_valid;
+  input wire prs_cor_rs_ready;
+  input wire [PRS_BEAT_W-1:0] prs_dec_rs_data;
+  input wire prs_dec_st_valid;
+  input wire prs_dec_st_slot;
+  input wire [7:0] prs_dec_st_code;
+  input wire [ADDR_W-1:0] prs_dec_st_loc;
+  input wire prs_seq_flush;
+  input wire lr_tile_end;
+  input wire [2:0] gb_beats;
+  input wire gb_in_tile;
+  input wire gb_head_first;
+  input wire [1:0] lr_count;
+  input wire [1:0] sc_count;
+  input wire [1:0] of_count;
+  input wire [1:0] rs_count;
+  input wire stopped;
+  input wire draining;
+  input wire beat_take;
+  input wire cur_slot;
+
+  localparam integer RING = 32;
+
+  wire tc_fire = prs_seq_tc_dec_valid && prs_dec_tc_ready;
+  wire lr_fire = prs_dec_lr_valid && prs_lut_lr_ready;
+  wire sc_fire = prs_dec_sc_valid && prs_dq_sc_ready;
+  wire of_fire = prs_dec_of_valid && prs_cor_of_ready;
+  wire rs_fire = prs_dec_rs_valid && prs_cor_rs_ready;
+
+  // TILE BOOKKEEPING
+  reg [8:0] lrows_ring[0:RING-1];
+  reg [8:0] rows_ring[0:RING-1];
+  reg [6:0] groups_ring[0:RING-1];
+  reg packed_ring[0:RING-1];
+  reg slot_ring[0:RING-1];
+  reg [4:0] status_rd;
+  reg [4:0] ring_wr;
+  reg [4:0] ring_rd;
+  reg [8:0] lr_seen;
+  reg [15:0] tiles_open;  // accepted tiles without status
+  reg halted;
+  reg [31:0] sc_declared;
+  reg [31:0] sc_sent;
+  reg [31:0] of_declared;
+  reg [31:0] of_sent;
+  reg [31:0] rs_declared;
+  reg [31:0] rs_sent;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_wr     <= 5'd0;
+      ring_rd     <= 5'd0;
+      status_rd   <= 5'd0;
+      lr_seen     <= 9'd0;
+      tiles_open  <= 16'd0;
+      halted      <= 1'b0;
+      sc_declared <= 32'd0;
+      sc_sent     <= 32'd0;
+      of_declared <= 32'd0;
+      of_sent     <= 32'd0;
+      rs_declared <= 32'd0;
+      rs_sent     <= 32'd0;
+    end else if (prs_seq_flush) begin
+      ring_wr     <= 5'd0;
+      ring_rd     <= 5'd0;
+      status_rd   <= 5'd0;
+      lr_seen     <= 9'd0;
+      tiles_open  <= 16'd0;
+      halted      <= 1'b0;
+      sc_declared <= 32'd0;
+      sc_sent     <= 32'd0;
+      of_declared <= 32'd0;
+      of_sent     <= 32'd0;
+      rs_declared <= 32'd0;
+      rs_sent     <= 32'd0;
+    end else begin
+      if (tc_fire) begin
+        lrows_ring[ring_wr]  <= prs_seq_tc_dec[PRS_TC_LROWS+:9];
+        rows_ring[ring_wr]   <= prs_seq_tc_dec[PRS_TC_ROWS+:9];
+        groups_ring[ring_wr] <= prs_seq_tc_dec[PRS_TC_GROUPS+:7];
+        packed_ring[ring_wr] <= prs_seq_tc_dec[PRS_TC_PACKED];
+        slot_ring[ring_wr]   <= prs_seq_tc_dec[PRS_TC_SLOT];
+        ring_wr              <= ring_wr + 5'd1;
+        sc_declared          <= sc_declared + {27'd0, prs_seq_tc_dec[PRS_TC_MS_BEATS+:5]};
+        of_declared          <= of_declared + {28'd0, prs_seq_tc_dec[PRS_TC_MO_BEATS+:4]};
+        rs_declared          <= rs_declared + {26'd0, prs_seq_tc_dec[PRS_TC_MR_BEATS+:6]};
+      end
+      if (lr_fire) begin
+        if (lr_tile_end) begin
+          lr_seen <= 9'd0;
+          ring_rd <= ring_rd + 5'd1;
+        end else begin
+          lr_seen <= lr_seen + 9'd1;
+        end
+      end
+      if (prs_dec_st_valid) begin
+        status_rd <= status_rd + 5'd1;
+      end
+      tiles_open <= tiles_open + {15'd0, tc_fire} - {15'd0, prs_dec_st_valid};
+      if (prs_dec_st_valid && (prs_dec_st_code != PRS_ERR_NONE)) begin
+        halted <= 1'b1;
+      end
+      sc_sent <= sc_sent + {31'd0, sc_fire};
+      of_sent <= of_sent + {31'd0, of_fire};
+      rs_sent <= rs_sent + {31'd0, rs_fire};
+    end
+  end
+
+  // LANES OUTSIDE THE TILE LAYOUT
+  wire [8:0] head_lrows = lrows_ring[ring_rd];
+  wire [8:0] head_rows = rows_ring[ring_rd];
+  wire [6:0] head_groups = groups_ring[ring_rd];
+  wire head_packed = packed_ring[ring_rd];
+  wire [10:0] rows_done = {lr_seen, 1'b0} + {2'd0, lr_seen};
+  wire [10:0] rows_here = {2'd0, head_rows} - rows_done;
+  reg [PRS_LROW_W-1:0] lane_mask;
+  integer lane;
+
+  always @(*) begin
+    for (lane = 0; lane < PRS_SLICE_GROUPS; lane = lane + 1) begin
+      if (head_packed) begin
+        lane_mask[PRS_GROUP_W*lane+:PRS_GROUP_W] = {PRS_GROUP_W{
+          ((lane % 32) < head_groups) && ((lane / 32) < rows_here)
+        }};
+      end else begin
+        lane_mask[PRS_GROUP_W*lane+:PRS_GROUP_W] = {PRS_GROUP_W{lane < head_groups}};
+      end
+    end
+  end
+
+  // RESET
+  // The reset check samples rst_n on the clock, which the design flops use asynchronously.
+  /* verilator lint_off SYNCASYNCNET */
+  reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !prs_dec_wf_ready && !prs_dec_tc_ready &&
+                   !prs_dec_lr_valid && !prs_dec_sc_valid && !prs_dec_of_valid &&
+                   !prs_dec_rs_valid && !prs_dec_st_valid);
+  /* verilator lint_on SYNCASYNCNET */
+
+  // HANDSHAKES
+  lr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prs_dec_lr_valid && !prs_lut_lr_ready && !prs_seq_flush |=>
+                   prs_dec_lr_valid && $stable(
+      prs_dec_lr_data
+  ));
+  sc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prs_dec_sc_valid && !prs_dq_sc_ready && !prs_seq_flush |=>
+                   prs_dec_sc_valid && $stable(
+      prs_dec_sc_data
+  ));
+  of_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prs_dec_of_valid && !prs_cor_of_ready && !prs_seq_flush |=>
+                   prs_dec_of_valid && $stable(
+      prs_dec_of_data
+  ));
+  rs_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prs_dec_rs_valid && !prs_cor_rs_ready && !prs_seq_flush |=>
+                   prs_dec_rs_valid && $stable(
+      prs_dec_rs_data
+  ));
+  beat_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_take |-> prs_wf_slot == cur_slot);
+
+  // STATUS
+  status_per_tile :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prs_dec_st_valid |-> tiles_open != 16'd0 && !halted);
+  status_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prs_dec_st_valid |-> prs_dec_st_code == PRS_ERR_NONE ||
+                   (prs_dec_st_code >= PRS_ERR_W_READ && prs_dec_st_code <= PRS_ERR_W_SCALE) ||
+                   (BUILD_R != 0 && (prs_dec_st_code == PRS_ERR_W_RES_INDEX ||
+                                     prs_dec_st_code == PRS_ERR_W_RES_NAN)));
+  status_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prs_dec_st_valid |-> prs_dec_st_slot == slot_ring[status_rd]);
+  status_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prs_dec_st_valid && prs_dec_st_code == PRS_ERR_NONE |->
+                   prs_dec_st_loc == {ADDR_W{1'b0}});
+  stop_means_stop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stopped && !draining |-> !prs_dec_wf_ready && !prs_dec_tc_ready);
+  drain_ends_at_last :
+  assert property (@(posedge clk) disable iff (!rst_n || prs_seq_flush)
+                   draining && prs_wf_valid && prs_wf_last |=> !draining);
+
+  // LANE ROWS PER TILE
+  lr_has_tile :
+  assert property (@(posedge clk) disable iff (!rst_n) lr_fire |-> ring_rd != ring_wr);
+  lr_count_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   lr_fire |-> (lr_tile_end ? lr_seen + 9'd1 == head_lrows :
+                                lr_seen + 9'd1 < head_lrows));
+  lr_lanes_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prs_dec_lr_valid |-> (prs_dec_lr_data & ~lane_mask) == {PRS_LROW_W{1'b0}});
+
+  // METADATA BEATS
+  sc_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) sc_sent <= sc_declared);
+  of_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) of_sent <= of_declared);
+  rs_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_sent <= rs_declared);
+  build_d_no_cor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   BUILD_R == 0 |-> !prs_dec_of_valid && !prs_dec_rs_valid);
+
+  // FIFOS
+  gearbox_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) gb_beats <= 3'd4);
+  gearbox_tile_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !gb_in_tile && gb_beats != 3'd0 |-> gb_head_first);
+  out_depth :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   lr_count <= 2'd2 && sc_count <= 2'd2 && of_count <= 2'd2 && rs_count <= 2'd2);
+
+endmodule
+
+bind prs_dec prs_dec_chk #(
+    .BUILD_R(BUILD_R),
+    .ADDR_W (ADDR_W)
+) u_prs_dec_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .prs_seq_tc_dec_valid(prs_seq_tc_dec_valid),
+    .prs_dec_tc_ready    (prs_dec_tc_ready),
+    .prs_seq_tc_dec      (prs_seq_tc_dec),
+    .prs_wf_valid        (prs_wf_valid),
+    .prs_dec_wf_ready    (prs_dec_wf_ready),
+    .prs_wf_last         (prs_wf_last),
+    .prs_wf_slot         (prs_wf_slot),
+    .prs_dec_lr_valid    (prs_dec_lr_valid),
+    .prs_lut_lr_ready    (prs_lut_lr_ready),
+    .prs_dec_lr_data     (prs_dec_lr_data),
+    .prs_dec_sc_valid    (prs_dec_sc_valid),
+    .prs_dq_sc_ready     (prs_dq_sc_ready),
+    .prs_dec_sc_data     (prs_dec_sc_data),
+    .prs_dec_of_valid    (prs_dec_of_valid),
+    .prs_cor_of_ready    (prs_cor_of_ready),
+    .prs_dec_of_data     (prs_dec_of_data),
+    .prs_dec_rs_valid    (prs_dec_rs_valid),
+    .prs_cor_rs_ready    (prs_cor_rs_ready),
+    .prs_dec_rs_data     (prs_dec_rs_data),
+    .prs_dec_st_valid    (prs_dec_st_valid),
+    .prs_dec_st_slot     (prs_dec_st_slot),
+    .prs_dec_st_code     (prs_dec_st_code),
+    .prs_dec_st_loc      (prs_dec_st_loc),
+    .prs_seq_flush       (prs_seq_flush),
+    .lr_tile_end         (lr_tile_end),
+    .gb_beats            (gb_beats),
+    .gb_in_tile          (gb_in_tile),
+    .gb_head_first       (gb_head_first),
+    .lr_count            (lr_count),
+    .sc_count            (sc_count),
+    .of_count            (of_count),
+    .rs_count            (rs_count),
+    .stopped             (stopped),
+    .draining            (draining),
+    .beat_take           (beat_take),
+    .cur_slot            (cur_slot)
+);

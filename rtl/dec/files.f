@@ -1,0 +1,5 @@
+rtl/dec/prs_dec_5t_table.v
+rtl/dec/prs_dec_unpack.v
+rtl/dec/prs_dec_meta.v
+rtl/dec/prs_dec_gearbox.v
+rtl/dec/prs_dec.v

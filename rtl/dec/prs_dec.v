@@ -1,0 +1,632 @@
+// Weight decoder: metadata split and checks, weight decode and checks, lane-row gearbox.
+module prs_dec #(
+    parameter integer BUILD_R = 0,
+    parameter integer ADDR_W  = 40
+) (
+    clk,
+    rst_n,
+    prs_seq_job_info,
+    prs_seq_tc_dec_valid,
+    prs_dec_tc_ready,
+    prs_seq_tc_dec,
+    prs_wf_valid,
+    prs_dec_wf_ready,
+    prs_wf_data,
+    prs_wf_resp,
+    prs_wf_last,
+    prs_wf_slot,
+    prs_dec_lr_valid,
+    prs_lut_lr_ready,
+    prs_dec_lr_data,
+    prs_dec_sc_valid,
+    prs_dq_sc_ready,
+    prs_dec_sc_data,
+    prs_dec_of_valid,
+    prs_cor_of_ready,
+    prs_dec_of_data,
+    prs_dec_rs_valid,
+    prs_cor_rs_ready,
+    prs_dec_rs_data,
+    prs_dec_st_valid,
+    prs_dec_st_slot,
+    prs_dec_st_code,
+    prs_dec_st_loc,
+    prs_seq_flush
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared constants, few used here
+  `include "prs_defs.vh"
+  `include "prs_cmd.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire [2*PRS_JI_W-1:0] prs_seq_job_info;
+  input wire prs_seq_tc_dec_valid;
+  output wire prs_dec_tc_ready;
+  input wire [PRS_TC_W-1:0] prs_seq_tc_dec;
+  input wire prs_wf_valid;
+  output wire prs_dec_wf_ready;
+  input wire [PRS_BEAT_W-1:0] prs_wf_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [1:0] prs_wf_resp;  // bit 1 flags SLVERR and DECERR
+  input wire prs_wf_slot;  // checked against the tile in the checker
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire prs_wf_last;
+  output wire prs_dec_lr_valid;
+  input wire prs_lut_lr_ready;
+  output wire [PRS_LROW_W-1:0] prs_dec_lr_data;
+  output wire prs_dec_sc_valid;
+  input wire prs_dq_sc_ready;
+  output wire [PRS_BEAT_W-1:0] prs_dec_sc_data;
+  output wire prs_dec_of_valid;
+  output wire [PRS_BEAT_W-1:0] prs_dec_of_data;
+  output wire prs_dec_rs_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire prs_cor_of_ready;  // unused in build D
+  input wire prs_cor_rs_ready;  // unused in build D
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire [PRS_BEAT_W-1:0] prs_dec_rs_data;
+  output reg prs_dec_st_valid;
+  output reg prs_dec_st_slot;
+  output reg [7:0] prs_dec_st_code;
+  output reg [ADDR_W-1:0] prs_dec_st_loc;
+  input wire prs_seq_flush;
+
+  localparam [1:0] PART_SCALE = 2'd0;
+  localparam [1:0] PART_OFFSET = 2'd1;
+  localparam [1:0] PART_RESID = 2'd2;
+  localparam [1:0] PART_WEIGHT = 2'd3;
+
+  localparam integer SCALES_PER_BEAT = 32;
+  localparam integer RES_ROWS_PER_BEAT = 7;
+  localparam integer LEN_W = 32;
+  localparam [ADDR_W-1:0] BEAT_STRIDE = {{(ADDR_W - 32) {1'b0}}, PRS_BEAT_BYTES};
+  localparam [9:0] SCALE_STEP = 10'd32;
+  localparam [8:0] RES_ROW_STEP = 9'd7;
+  localparam [14:0] GROUP_CAP = 15'd96;
+
+  // JOB RECORDS
+  wire [PRS_JI_W-1:0] job_info[0:1];
+
+  assign job_info[0] = prs_seq_job_info[PRS_JI_W-1:0];
+  assign job_info[1] = prs_seq_job_info[2*PRS_JI_W-1:PRS_JI_W];
+
+  // CONTROL STATE
+  reg stopped;  // error reported, wait for flush
+  reg draining;  // stream past its layout, drop beats until last
+
+  // TILE COMMAND PREFETCH
+  wire [8:0] tc_rows = prs_seq_tc_dec[PRS_TC_ROWS+:9];
+  wire [8:0] tc_kw = prs_seq_tc_dec[PRS_TC_KW+:9];
+  wire [6:0] tc_groups = prs_seq_tc_dec[PRS_TC_GROUPS+:7];
+  wire [1:0] tc_smode = prs_seq_tc_dec[PRS_TC_SMODE+:2];
+  wire [9:0] tc_rows_x2 = {tc_rows, 1'b0};
+  wire [9:0] tc_group_scales = (tc_kw > 9'd256) ? {1'b0, tc_rows} + tc_rows_x2 :
+                               (tc_kw > 9'd128) ? tc_rows_x2 : {1'b0, tc_rows};
+  wire [9:0] tc_scales = (tc_smode == PRS_SCALE_TENSOR) ? 10'd1 :
+                         (tc_smode == PRS_SCALE_ROW) ? {1'b0, tc_rows} : tc_group_scales;
+  wire [14:0] tc_part_groups = {6'd0, tc_rows} * {8'd0, tc_groups};
+
+  reg nxt_valid;
+  reg [PRS_TC_W-1:0] nxt_tc;
+  reg [9:0] nxt_scales;
+  reg [14:0] nxt_groups;
+
+  // Readies stay low until the first cycle after reset.
+  reg alive;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alive <= 1'b0;
+    end else begin
+      alive <= 1'b1;
+    end
+  end
+
+  assign prs_dec_tc_ready = alive && !nxt_valid && !stopped;
+
+  wire tc_take = prs_seq_tc_dec_valid && prs_dec_tc_ready;
+
+  // CURRENT TILE
+  reg cur_valid;
+  reg cur_slot;
+  reg cur_job_head;  // next beat is the first of its job
+  reg cur_job_last;
+  reg cur_weight_first;
+  reg [4:0] cur_ms_left;
+  reg [3:0] cur_mo_left;
+  reg [5:0] cur_mr_left;
+  reg [8:0] cur_wt_left;
+  reg [9:0] cur_scales_left;
+  reg [8:0] cur_res_rows_left;
+  reg [14:0] cur_groups_left;
+  reg [1:0] cur_pack;
+  reg [6:0] cur_group_count;
+  reg cur_packed;
+  reg [8:0] cur_rows;
+  reg [ADDR_W-1:0] next_addr;
+
+  // STAGE 0, BEAT ACCEPT
+  wire advance1;
+  wire error_s2;
+  reg valid_s2;
+
+  wire [1:0] part = (cur_ms_left != 5'd0) ? PART_SCALE :
+                    (cur_mo_left != 4'd0) ? PART_OFFSET :
+                    (cur_mr_left != 6'd0) ? PART_RESID : PART_WEIGHT;
+  wire tile_end = (part == PART_WEIGHT) && (cur_wt_left == 9'd1);
+  wire layout_end = tile_end && cur_job_last;
+
+  assign prs_dec_wf_ready = draining ||
+                            (!stopped && !(valid_s2 && error_s2) && cur_valid && advance1);
+
+  wire beat_take = prs_wf_valid && prs_dec_wf_ready && !draining;
+  wire tile_done = beat_take && tile_end;
+  wire cur_load = nxt_valid && (!cur_valid || tile_done);
+
+  wire [ADDR_W-1:0] job_addr = job_info[cur_slot][PRS_JI_W_ADDR+:ADDR_W];
+  wire [ADDR_W-1:0] beat_addr = cur_job_head ? job_addr : next_addr;
+
+  reg [7:0] beat_groups;
+
+  always @(*) begin
+    case (cur_pack)
+      PRS_PACK_2BIT: beat_groups = PRS_GPB_2BIT[7:0];
+      PRS_PACK_5T: beat_groups = PRS_GPB_5T[7:0];
+      default: beat_groups = PRS_GPB_3OF4[7:0];
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nxt_valid <= 1'b0;
+    end else if (prs_seq_flush) begin
+      nxt_valid <= 1'b0;
+    end else if (tc_take) begin
+      nxt_valid <= 1'b1;
+    end else if (cur_load) begin
+      nxt_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tc_take) begin
+      nxt_tc     <= prs_seq_tc_dec;
+      nxt_scales <= tc_scales;
+      nxt_groups <= tc_part_groups;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_valid         <= 1'b0;
+      cur_slot          <= 1'b0;
+      cur_job_head      <= 1'b0;
+      cur_job_last      <= 1'b0;
+      cur_weight_first  <= 1'b0;
+      cur_ms_left       <= 5'd0;
+      cur_mo_left       <= 4'd0;
+      cur_mr_left       <= 6'd0;
+      cur_wt_left       <= 9'd0;
+      cur_scales_left   <= 10'd0;
+      cur_res_rows_left <= 9'd0;
+      cur_groups_left   <= 15'd0;
+      cur_pack          <= 2'd0;
+      cur_group_count   <= 7'd0;
+      cur_packed        <= 1'b0;
+      cur_rows          <= 9'd0;
+      next_addr         <= {ADDR_W{1'b0}};
+    end else if (prs_seq_flush) begin
+      cur_valid    <= 1'b0;
+      cur_job_head <= 1'b0;
+      cur_ms_left  <= 5'd0;
+      cur_mo_left  <= 4'd0;
+      cur_mr_left  <= 6'd0;
+      cur_wt_left  <= 9'd0;
+    end else begin
+      if (beat_take) begin
+        next_addr    <= beat_addr + BEAT_STRIDE;
+        cur_job_head <= 1'b0;
+        if (part == PART_SCALE) begin
+          cur_ms_left     <= cur_ms_left - 5'd1;
+          cur_scales_left <= (cur_scales_left > SCALE_STEP) ? cur_scales_left - SCALE_STEP : 10'd0;
+        end
+        if (part == PART_OFFSET) begin
+          cur_mo_left <= cur_mo_left - 4'd1;
+        end
+        if (part == PART_RESID) begin
+          cur_mr_left <= cur_mr_left - 6'd1;
+          cur_res_rows_left <= (cur_res_rows_left > RES_ROW_STEP) ?
+                               cur_res_rows_left - RES_ROW_STEP : 9'd0;
+        end
+        if (part == PART_WEIGHT) begin
+          cur_wt_left <= cur_wt_left - 9'd1;
+          cur_groups_left  <= (cur_groups_left > {7'd0, beat_groups}) ?
+                              cur_groups_left - {7'd0, beat_groups} : 15'd0;
+          cur_weight_first <= 1'b0;
+        end
+      end
+      if (cur_load) begin
+        cur_valid         <= 1'b1;
+        cur_slot          <= nxt_tc[PRS_TC_SLOT];
+        cur_job_head      <= nxt_tc[PRS_TC_JOB_FIRST];
+        cur_job_last      <= nxt_tc[PRS_TC_JOB_LAST];
+        cur_weight_first  <= 1'b1;
+        cur_ms_left       <= nxt_tc[PRS_TC_MS_BEATS+:5];
+        cur_mo_left       <= (BUILD_R != 0) ? nxt_tc[PRS_TC_MO_BEATS+:4] : 4'd0;
+        cur_mr_left       <= (BUILD_R != 0) ? nxt_tc[PRS_TC_MR_BEATS+:6] : 6'd0;
+        cur_wt_left       <= nxt_tc[PRS_TC_WT_BEATS+:9];
+        cur_scales_left   <= nxt_scales;
+        cur_res_rows_left <= nxt_tc[PRS_TC_ROWS+:9];
+        cur_groups_left   <= nxt_groups;
+        cur_pack          <= nxt_tc[PRS_TC_PACK+:2];
+        cur_group_count   <= nxt_tc[PRS_TC_GROUPS+:7];
+        cur_packed        <= nxt_tc[PRS_TC_PACKED];
+        cur_rows          <= nxt_tc[PRS_TC_ROWS+:9];
+      end else if (tile_done) begin
+        cur_valid <= 1'b0;
+      end
+    end
+  end
+
+  // STAGE 1, DECODE AND CHECK
+  reg valid_s1;
+  reg [PRS_BEAT_W-1:0] data_s1;
+  reg resp_err_s1;
+  reg last_s1;
+  reg [1:0] part_s1;
+  reg [ADDR_W-1:0] addr_s1;
+  reg slot_s1;
+  reg tile_end_s1;
+  reg layout_end_s1;
+  reg [5:0] scales_s1;
+  reg [2:0] res_rows_s1;
+  reg [6:0] groups_s1;
+  reg [1:0] pack_s1;
+  reg weight_first_s1;
+  reg [6:0] group_count_s1;
+  reg packed_s1;
+  reg [8:0] rows_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+    end else if (prs_seq_flush || (valid_s2 && error_s2)) begin
+      valid_s1 <= 1'b0;
+    end else if (advance1) begin
+      valid_s1 <= beat_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (beat_take) begin
+      data_s1         <= prs_wf_data;
+      resp_err_s1     <= prs_wf_resp[1];
+      last_s1         <= prs_wf_last;
+      part_s1         <= part;
+      addr_s1         <= beat_addr;
+      slot_s1         <= cur_slot;
+      tile_end_s1     <= tile_end;
+      layout_end_s1   <= layout_end;
+      scales_s1       <= (cur_scales_left > SCALE_STEP) ? 6'd32 : cur_scales_left[5:0];
+      res_rows_s1     <= (cur_res_rows_left > RES_ROW_STEP) ? 3'd7 : cur_res_rows_left[2:0];
+      groups_s1       <= (cur_groups_left > GROUP_CAP) ? 7'd96 : cur_groups_left[6:0];
+      pack_s1         <= cur_pack;
+      weight_first_s1 <= cur_weight_first;
+      group_count_s1  <= cur_group_count;
+      packed_s1       <= cur_packed;
+      rows_s1         <= cur_rows;
+    end
+  end
+
+  reg [SCALES_PER_BEAT-1:0] scale_valid;
+  reg [RES_ROWS_PER_BEAT-1:0] row_valid;
+  reg [PRS_SLICE_GROUPS-1:0] group_valid;
+  integer i;
+
+  always @(*) begin
+    for (i = 0; i < SCALES_PER_BEAT; i = i + 1) begin
+      scale_valid[i] = (i < scales_s1);
+    end
+    for (i = 0; i < RES_ROWS_PER_BEAT; i = i + 1) begin
+      row_valid[i] = (i < res_rows_s1);
+    end
+    for (i = 0; i < PRS_SLICE_GROUPS; i = i + 1) begin
+      group_valid[i] = (i < groups_s1);
+    end
+  end
+
+  wire [PRS_LROW_W-1:0] groups;
+  wire [PRS_BEAT_BYTES-1:0] weight_bad;
+  wire [PRS_BEAT_BYTES-1:0] meta_bad;
+  wire [PRS_BEAT_BYTES-1:0] meta_nan;
+
+  prs_dec_unpack u_unpack (
+      .beat       (data_s1),
+      .pack       (pack_s1),
+      .group_valid(group_valid),
+      .groups     (groups),
+      .bad_byte   (weight_bad)
+  );
+
+  prs_dec_meta #(
+      .BUILD_R(BUILD_R)
+  ) u_meta (
+      .beat       (data_s1),
+      .is_scale   (part_s1 == PART_SCALE),
+      .is_resid   (part_s1 == PART_RESID),
+      .scale_valid(scale_valid),
+      .row_valid  (row_valid),
+      .bad_byte   (meta_bad),
+      .nan_byte   (meta_nan)
+  );
+
+  wire [ADDR_W-1:0] job_addr_s1 = job_info[slot_s1][PRS_JI_W_ADDR+:ADDR_W];
+  wire [LEN_W-1:0] job_len_s1 = job_info[slot_s1][PRS_JI_W_LEN+:LEN_W];
+  wire [ADDR_W-1:0] short_loc = job_addr_s1 + {{(ADDR_W - LEN_W) {1'b0}}, job_len_s1};
+  wire [ADDR_W-1:0] long_loc = addr_s1 + BEAT_STRIDE;
+
+  // STAGE 2, COMMIT OR REPORT
+  reg [PRS_LROW_W-1:0] data_s2;
+  reg resp_err_s2;
+  reg [1:0] part_s2;
+  reg [ADDR_W-1:0] addr_s2;
+  reg slot_s2;
+  reg tile_end_s2;
+  reg short_s2;
+  reg long_s2;
+  reg [ADDR_W-1:0] length_loc_s2;
+  reg [PRS_BEAT_BYTES-1:0] bad_s2;
+  reg [PRS_BEAT_BYTES-1:0] nan_s2;
+  reg [1:0] pack_s2;
+  reg weight_first_s2;
+  reg [6:0] group_count_s2;
+  reg packed_s2;
+  reg [8:0] rows_s2;
+
+  wire sc_in_ready;
+  wire of_in_ready;
+  wire rs_in_ready;
+  wire gb_in_ready;
+
+  reg dest_ready;
+
+  always @(*) begin
+    case (part_s2)
+      PART_SCALE: dest_ready = sc_in_ready;
+      PART_OFFSET: dest_ready = of_in_ready;
+      PART_RESID: dest_ready = rs_in_ready;
+      default: dest_ready = gb_in_ready;
+    endcase
+  end
+
+  assign error_s2 = resp_err_s2 || (|bad_s2) || short_s2 || long_s2;
+
+  wire advance2 = !valid_s2 || error_s2 || dest_ready;
+  assign advance1 = !valid_s1 || advance2;
+
+  wire commit = valid_s2 && !error_s2 && !stopped;
+  wire report = valid_s2 && !stopped && (error_s2 || (tile_end_s2 && dest_ready));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2 <= 1'b0;
+    end else if (prs_seq_flush || (valid_s2 && error_s2)) begin
+      valid_s2 <= 1'b0;
+    end else if (advance2) begin
+      valid_s2 <= valid_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance2 && valid_s1) begin
+      data_s2 <= (part_s1 == PART_WEIGHT) ? groups : {{(PRS_LROW_W - PRS_BEAT_W) {1'b0}}, data_s1};
+      resp_err_s2 <= resp_err_s1;
+      part_s2 <= part_s1;
+      addr_s2 <= addr_s1;
+      slot_s2 <= slot_s1;
+      tile_end_s2 <= tile_end_s1;
+      short_s2 <= last_s1 && !layout_end_s1;
+      long_s2 <= layout_end_s1 && !last_s1;
+      length_loc_s2 <= last_s1 ? short_loc : long_loc;
+      bad_s2 <= (part_s1 == PART_WEIGHT) ? weight_bad : meta_bad;
+      nan_s2 <= meta_nan;
+      pack_s2 <= pack_s1;
+      weight_first_s2 <= weight_first_s1;
+      group_count_s2 <= group_count_s1;
+      packed_s2 <= packed_s1;
+      rows_s2 <= rows_s1;
+    end
+  end
+
+  // FIRST FLAGGED BYTE
+  function automatic [5:0] first_byte(input [PRS_BEAT_BYTES-1:0] flags);
+    reg [7:0] any;
+    reg [23:0] low;
+    integer chunk;
+    integer bit_index;
+    begin
+      any = 8'd0;
+      low = 24'd0;
+      for (chunk = 0; chunk < 8; chunk = chunk + 1) begin
+        any[chunk] = |flags[8*chunk+:8];
+        for (bit_index = 7; bit_index >= 0; bit_index = bit_index - 1) begin
+          if (flags[8*chunk+bit_index]) begin
+            low[3*chunk+:3] = bit_index[2:0];
+          end
+        end
+      end
+      first_byte = 6'd0;
+      for (chunk = 7; chunk >= 0; chunk = chunk - 1) begin
+        if (any[chunk]) begin
+          first_byte = {chunk[2:0], low[3*chunk+:3]};
+        end
+      end
+    end
+  endfunction
+
+  wire [5:0] bad_index = first_byte(bad_s2);
+  reg [7:0] error_code;
+  reg [ADDR_W-1:0] error_loc;
+
+  always @(*) begin
+    error_code = PRS_ERR_NONE;
+    error_loc  = {ADDR_W{1'b0}};
+    if (resp_err_s2) begin
+      error_code = PRS_ERR_W_READ;
+      error_loc  = addr_s2;
+    end else if (|bad_s2) begin
+      error_loc = {addr_s2[ADDR_W-1:6], bad_index};
+      case (part_s2)
+        PART_WEIGHT: error_code = PRS_ERR_W_CODE;
+        PART_SCALE: error_code = PRS_ERR_W_SCALE;
+        default: error_code = nan_s2[bad_index] ? PRS_ERR_W_RES_NAN : PRS_ERR_W_RES_INDEX;
+      endcase
+    end else if (short_s2) begin
+      error_code = PRS_ERR_W_SHORT;
+      error_loc  = length_loc_s2;
+    end else if (long_s2) begin
+      error_code = PRS_ERR_W_LONG;
+      error_loc  = length_loc_s2;
+    end
+  end
+
+  // STATUS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prs_dec_st_valid <= 1'b0;
+      prs_dec_st_slot  <= 1'b0;
+      prs_dec_st_code  <= 8'd0;
+      prs_dec_st_loc   <= {ADDR_W{1'b0}};
+      stopped          <= 1'b0;
+      draining         <= 1'b0;
+    end else if (prs_seq_flush) begin
+      prs_dec_st_valid <= 1'b0;
+      stopped          <= 1'b0;
+      draining         <= 1'b0;
+    end else begin
+      prs_dec_st_valid <= report;
+      if (report) begin
+        prs_dec_st_slot <= slot_s2;
+        prs_dec_st_code <= error_code;
+        prs_dec_st_loc  <= error_loc;
+      end
+      if (valid_s2 && error_s2 && !stopped) begin
+        stopped <= 1'b1;
+      end
+      if (valid_s2 && error_s2 && !stopped && (error_code != PRS_ERR_W_LONG)) begin
+        draining <= 1'b0;
+      end else if (beat_take && layout_end && !prs_wf_last) begin
+        draining <= 1'b1;
+      end else if (draining && prs_wf_valid && prs_wf_last) begin
+        draining <= 1'b0;
+      end
+    end
+  end
+
+  // METADATA OUTPUTS
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] sc_count;  // checker tap
+
+  prs_fifo #(
+      .WIDTH(PRS_BEAT_W),
+      .DEPTH(2),
+      .CNT_W(2)
+  ) u_sc_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (prs_seq_flush),
+      .in_valid (commit && (part_s2 == PART_SCALE)),
+      .in_ready (sc_in_ready),
+      .in_data  (data_s2[PRS_BEAT_W-1:0]),
+      .out_valid(prs_dec_sc_valid),
+      .out_ready(prs_dq_sc_ready),
+      .out_data (prs_dec_sc_data),
+      .count    (sc_count)
+  );
+
+  wire [1:0] of_count;  // checker tap
+  wire [1:0] rs_count;  // checker tap
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  generate
+    if (BUILD_R != 0) begin : g_cor
+      prs_fifo #(
+          .WIDTH(PRS_BEAT_W),
+          .DEPTH(2),
+          .CNT_W(2)
+      ) u_of_fifo (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .clear    (prs_seq_flush),
+          .in_valid (commit && (part_s2 == PART_OFFSET)),
+          .in_ready (of_in_ready),
+          .in_data  (data_s2[PRS_BEAT_W-1:0]),
+          .out_valid(prs_dec_of_valid),
+          .out_ready(prs_cor_of_ready),
+          .out_data (prs_dec_of_data),
+          .count    (of_count)
+      );
+
+      prs_fifo #(
+          .WIDTH(PRS_BEAT_W),
+          .DEPTH(2),
+          .CNT_W(2)
+      ) u_rs_fifo (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .clear    (prs_seq_flush),
+          .in_valid (commit && (part_s2 == PART_RESID)),
+          .in_ready (rs_in_ready),
+          .in_data  (data_s2[PRS_BEAT_W-1:0]),
+          .out_valid(prs_dec_rs_valid),
+          .out_ready(prs_cor_rs_ready),
+          .out_data (prs_dec_rs_data),
+          .count    (rs_count)
+      );
+    end else begin : g_no_cor
+      assign of_in_ready = 1'b1;
+      assign rs_in_ready = 1'b1;
+      assign prs_dec_of_valid = 1'b0;
+      assign prs_dec_of_data = {PRS_BEAT_W{1'b0}};
+      assign prs_dec_rs_valid = 1'b0;
+      assign prs_dec_rs_data = {PRS_BEAT_W{1'b0}};
+      assign of_count = 2'd0;
+      assign rs_count = 2'd0;
+    end
+  endgenerate
+
+  // LANE ROWS
+  // The tile-end tag and the occupancy counts are read by the bound checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire lr_tile_end;
+  wire [2:0] gb_beats;
+  wire gb_in_tile;
+  wire gb_head_first;
+  wire [1:0] lr_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  prs_dec_gearbox u_gearbox (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (prs_seq_flush),
+      .in_valid      (commit && (part_s2 == PART_WEIGHT)),
+      .in_ready      (gb_in_ready),
+      .in_groups     (data_s2),
+      .in_first      (weight_first_s2),
+      .in_pack       (pack_s2),
+      .in_group_count(group_count_s2),
+      .in_packed     (packed_s2),
+      .in_rows       (rows_s2),
+      .lr_valid      (prs_dec_lr_valid),
+      .lr_ready      (prs_lut_lr_ready),
+      .lr_data       (prs_dec_lr_data),
+      .lr_tile_end   (lr_tile_end),
+      .beat_count    (gb_beats),
+      .in_tile       (gb_in_tile),
+      .head_first    (gb_head_first),
+      .out_count     (lr_count)
+  );
+
+endmodule
