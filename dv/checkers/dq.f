@@ -1,0 +1,1 @@
+dv/checkers/prs_dq_chk.sv

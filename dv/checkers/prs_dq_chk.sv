@@ -1,0 +1,181 @@
+// Bound checker of the dequantize and write-back unit.
+module prs_dq_chk #(
+    parameter integer ADDR_W = 40
+) (
+    input wire              clk,
+    input wire              rst_n,
+    input wire              prs_dq_tc_ready,
+    input wire              prs_dq_sc_ready,
+    input wire              prs_lut_sp_valid,
+    input wire              prs_dq_credit,
+    input wire              prs_seq_commit,
+    input wire              prs_dq_aw_valid,
+    input wire              prs_seq_dq_aw_ready,
+    input wire [ADDR_W-1:0] prs_dq_aw_addr,
+    input wire [       7:0] prs_dq_aw_len,
+    input wire              prs_dq_w_valid,
+    input wire              prs_seq_dq_w_ready,
+    input wire [     511:0] prs_dq_w_data,
+    input wire [      63:0] prs_dq_w_strb,
+    input wire              prs_dq_w_last,
+    input wire              prs_seq_dq_b_valid,
+    input wire              prs_dq_st_valid,
+    input wire              prs_seq_flush,
+    input wire [       4:0] bundle_count,
+    input wire [       1:0] commits,
+    input wire              writer_active,
+    input wire [       4:0] outstanding,
+    input wire              op_fire,
+    input wire [       2:0] tc_pr_ptr,
+    input wire [       2:0] tc_sc_ptr,
+    input wire              pair_rd,
+    input wire              pair_wr,
+    input wire              pair_hazard
+);
+
+  // RESET
+  // Time zero is skipped by every property, because the random initial state
+  // is evaluated there before any edge of rst_n has applied the reset.
+  a_quiet_in_reset :
+  assert property (@(posedge clk) disable iff ($time == 0)
+      !rst_n |-> !prs_dq_tc_ready && !prs_dq_sc_ready && !prs_dq_aw_valid && !prs_dq_w_valid);
+
+  // AW CHANNEL
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      (prs_dq_aw_valid && !prs_seq_dq_aw_ready) |=>
+      (prs_dq_aw_valid && $stable(
+      prs_dq_aw_addr
+  ) && $stable(
+      prs_dq_aw_len
+  )));
+
+  a_aw_legal :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      prs_dq_aw_valid |-> (prs_dq_aw_len <= 8'd15) && (prs_dq_aw_addr[5:0] == 6'd0) &&
+      ({1'b0, prs_dq_aw_addr[11:6]} + {3'd0, prs_dq_aw_len[3:0]} <= 7'd63));
+
+  // W CHANNEL
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      (prs_dq_w_valid && !prs_seq_dq_w_ready) |=>
+      (prs_dq_w_valid && $stable(
+      prs_dq_w_data
+  ) && $stable(
+      prs_dq_w_strb
+  ) && $stable(
+      prs_dq_w_last
+  )));
+
+  // W BEATS PER BURST
+  reg [7:0] aw_lens[0:15];
+  reg [3:0] aw_head;
+  reg [3:0] aw_tail;
+  reg [4:0] aw_queued;
+  reg [7:0] w_beats;
+  wire aw_fire = prs_dq_aw_valid && prs_seq_dq_aw_ready;
+  wire w_fire = prs_dq_w_valid && prs_seq_dq_w_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_head   <= 4'd0;
+      aw_tail   <= 4'd0;
+      aw_queued <= 5'd0;
+      w_beats   <= 8'd0;
+    end else if (prs_seq_flush) begin
+      aw_head   <= 4'd0;
+      aw_tail   <= 4'd0;
+      aw_queued <= 5'd0;
+      w_beats   <= 8'd0;
+    end else begin
+      if (aw_fire) begin
+        aw_lens[aw_tail] <= prs_dq_aw_len;
+        aw_tail <= aw_tail + 1'b1;
+      end
+      if (w_fire) begin
+        w_beats <= prs_dq_w_last ? 8'd0 : w_beats + 1'b1;
+        if (prs_dq_w_last) begin
+          aw_head <= aw_head + 1'b1;
+        end
+      end
+      aw_queued <= aw_queued + {4'd0, aw_fire} - {4'd0, w_fire && prs_dq_w_last};
+    end
+  end
+
+  a_w_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) w_fire |-> (aw_queued != 5'd0));
+
+  a_w_last_position :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      (w_fire && aw_queued != 5'd0) |-> (prs_dq_w_last == (w_beats == aw_lens[aw_head])));
+
+  // RESPONSES
+  a_b_expected :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      prs_seq_dq_b_valid |-> (outstanding != 5'd0));
+
+  a_status_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) prs_dq_st_valid |=> !prs_dq_st_valid);
+
+  // CREDITS
+  a_bundle_room :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) prs_lut_sp_valid |-> (bundle_count < 5'd16));
+
+  // COMMITS
+  // The next row block is committed only after the previous one reported, so a
+  // commit never finds another commit waiting or a block being written.
+  a_commit_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      prs_seq_commit |-> (commits == 2'd0) && !writer_active);
+
+  // TILE ORDER AND PAIR STORE
+  a_scales_before_ops :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) op_fire |-> (tc_pr_ptr != tc_sc_ptr));
+
+  a_pair_port :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !(pair_rd && pair_wr));
+
+  a_pair_read_clean :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) pair_rd |-> !pair_hazard);
+
+  // COVER
+  c_error_response :
+  cover property (@(posedge clk) prs_seq_dq_b_valid && outstanding > 5'd1);
+  c_pair_stall :
+  cover property (@(posedge clk) pair_hazard);
+
+endmodule
+
+bind prs_dq prs_dq_chk #(
+    .ADDR_W(ADDR_W)
+) u_prs_dq_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .prs_dq_tc_ready    (prs_dq_tc_ready),
+    .prs_dq_sc_ready    (prs_dq_sc_ready),
+    .prs_lut_sp_valid   (prs_lut_sp_valid),
+    .prs_dq_credit      (prs_dq_credit),
+    .prs_seq_commit     (prs_seq_commit),
+    .prs_dq_aw_valid    (prs_dq_aw_valid),
+    .prs_seq_dq_aw_ready(prs_seq_dq_aw_ready),
+    .prs_dq_aw_addr     (prs_dq_aw_addr),
+    .prs_dq_aw_len      (prs_dq_aw_len),
+    .prs_dq_w_valid     (prs_dq_w_valid),
+    .prs_seq_dq_w_ready (prs_seq_dq_w_ready),
+    .prs_dq_w_data      (prs_dq_w_data),
+    .prs_dq_w_strb      (prs_dq_w_strb),
+    .prs_dq_w_last      (prs_dq_w_last),
+    .prs_seq_dq_b_valid (prs_seq_dq_b_valid),
+    .prs_dq_st_valid    (prs_dq_st_valid),
+    .prs_seq_flush      (prs_seq_flush),
+    .bundle_count       (bd_count),
+    .commits            (commits),
+    .writer_active      (writer_active),
+    .outstanding        (u_write.out_count),
+    .op_fire            (op_fire),
+    .tc_pr_ptr          (tc_pr_ptr),
+    .tc_sc_ptr          (tc_sc_ptr),
+    .pair_rd            (u_fp.pair_rd),
+    .pair_wr            (u_fp.pair_wr),
+    .pair_hazard        (u_fp.hazard)
+);

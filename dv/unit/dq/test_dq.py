@@ -1,0 +1,776 @@
+import os
+import random
+import sys
+from fractions import Fraction
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
+
+sys.path.insert(0, os.path.dirname(__file__))
+import dq_model as model  # noqa: E402
+
+# FIELD POSITIONS (prs_cmd.vh)
+JI = {"BATCH": 0, "N": 4, "K": 21, "PACK": 37, "SMODE": 39, "FLAGS": 41, "W_ADDR": 45,
+      "W_LEN": 85, "X_ADDR": 117, "X_STRIDE": 157, "Y_ADDR": 189, "Y_STRIDE": 229,
+      "TAG": 261, "INDEX": 293}
+JI_W = 309
+TC = {"SLOT": 0, "RB": 1, "ROWS": 9, "SLICE": 18, "K0": 25, "KW": 40, "GROUPS": 49,
+      "PACKED": 56, "LROWS": 57, "PACK": 66, "SMODE": 68, "BATCH": 70, "RB_FIRST": 74,
+      "RB_LAST": 75, "JOB_FIRST": 76, "JOB_LAST": 77, "MS_BEATS": 78, "MO_BEATS": 83,
+      "MR_BEATS": 87, "WT_BEATS": 93}
+TENSOR, ROW, GROUP = 0, 1, 2
+CREDITS = 16
+BUILD_R = int(os.environ.get("BUILD_R", "0"))
+ACC_W = 40 if BUILD_R else 32
+FRAC_W = 9 if BUILD_R else 0  # build R sums carry residual fractions
+
+
+def ceil_div(a, b):
+    return -(-a // b)
+
+
+async def wait_ready(dut, ready):
+    """Hold valid from a falling edge until ready is seen before a rising edge."""
+    while True:
+        await ReadOnly()
+        if int(ready.value):
+            break
+        await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+
+
+class Job:
+    """One job's shape, scales, sums and expected outputs."""
+
+    def __init__(self, rng, slot, smode, batch, n, k, y_addr, y_stride, absmax=None):
+        self.slot, self.smode, self.batch, self.n, self.k = slot, smode, batch, n, k
+        self.y_addr, self.y_stride = y_addr, y_stride
+        self.absmax = absmax or [random_bf16(rng, -20, 20, positive=True) for _ in range(batch)]
+        self.tiles = []
+        slices = ceil_div(k, 384)
+        blocks = ceil_div(n, 256)
+        for rb in range(blocks):
+            rows = min(256, n - 256 * rb)
+            for s in range(slices):
+                kw = min(384, k - 384 * s)
+                groups = ceil_div(kw, 4)
+                self.tiles.append(dict(rb=rb, rows=rows, slice=s, k0=384 * s, kw=kw,
+                                       groups=groups, packed=groups <= 32,
+                                       c=ceil_div(kw, 128), rb_first=s == 0,
+                                       rb_last=s == slices - 1,
+                                       job_first=rb == 0 and s == 0,
+                                       job_last=rb == blocks - 1 and s == slices - 1))
+        self.scales = {}
+        self.sums = {}
+
+    def tile_command(self, tile):
+        t = tile
+        if self.smode == TENSOR:
+            entries = 1 if t["job_first"] else 0
+        elif self.smode == ROW:
+            entries = t["rows"] if t["rb_last"] else 0
+        else:
+            entries = t["rows"] * t["c"]
+        fields = {"SLOT": self.slot, "RB": t["rb"], "ROWS": t["rows"], "SLICE": t["slice"],
+                  "K0": t["k0"], "KW": t["kw"], "GROUPS": t["groups"],
+                  "PACKED": int(t["packed"]),
+                  "LROWS": ceil_div(t["rows"], 3) if t["packed"] else t["rows"],
+                  "PACK": 0, "SMODE": self.smode, "BATCH": self.batch,
+                  "RB_FIRST": int(t["rb_first"]), "RB_LAST": int(t["rb_last"]),
+                  "JOB_FIRST": int(t["job_first"]), "JOB_LAST": int(t["job_last"]),
+                  "MS_BEATS": ceil_div(entries, 32), "MO_BEATS": 0, "MR_BEATS": 0,
+                  "WT_BEATS": 1}
+        word = 0
+        for name, value in fields.items():
+            word |= value << TC[name]
+        return word, entries
+
+    def job_info(self):
+        fields = {"BATCH": self.batch, "N": self.n, "K": self.k, "SMODE": self.smode,
+                  "Y_ADDR": self.y_addr, "Y_STRIDE": self.y_stride}
+        word = 0
+        for name, value in fields.items():
+            word |= value << JI[name]
+        return word
+
+
+def random_bf16(rng, lo, hi, positive=False):
+    sign = 0 if positive or rng.random() < 0.5 else 1
+    return (sign << 15) | ((rng.randint(lo, hi) + 127) << 7) | rng.getrandbits(7)
+
+
+def fill_random(job, rng, sum_range=None, scale_exp=(-20, 20)):
+    """Random scales and span sums; expected outputs follow from the model."""
+    group_sum = (sum_range or 128 * 127) << FRAC_W
+    row_sum = (sum_range or (1 << 21)) << FRAC_W
+    ws_tensor = random_bf16(rng, *scale_exp)
+    for t in job.tiles:
+        scale_list = []
+        if job.smode == TENSOR and t["job_first"]:
+            scale_list = [ws_tensor]
+        elif job.smode == ROW and t["rb_last"]:
+            scale_list = [random_bf16(rng, *scale_exp) for _ in range(t["rows"])]
+        elif job.smode == GROUP:
+            scale_list = [random_bf16(rng, *scale_exp) for _ in range(t["rows"] * t["c"])]
+        t["scales"] = scale_list
+    job.ws_tensor = ws_tensor
+    for t in job.tiles:
+        t["sums"] = {}
+        for tok in range(job.batch):
+            for r in range(t["rows"]):
+                if job.smode == GROUP:
+                    t["sums"][(tok, r)] = [rng.randint(-group_sum, group_sum)
+                                           for _ in range(t["c"])]
+                elif t["rb_last"]:
+                    t["sums"][(tok, r)] = [rng.randint(-row_sum, row_sum)]
+
+
+def expected_outputs(job):
+    """(token, n) -> BF16 bits from the exact model."""
+    out = {}
+    by_block = {}
+    for t in job.tiles:
+        by_block.setdefault(t["rb"], []).append(t)
+    for rb, tiles in by_block.items():
+        last = tiles[-1]
+        for tok in range(job.batch):
+            for r in range(last["rows"]):
+                n = 256 * rb + r
+                if job.smode == GROUP:
+                    partials, scales = [], []
+                    for t in tiles:
+                        for c, p in enumerate(t["sums"][(tok, r)]):
+                            partials.append(p)
+                            scales.append(t["scales"][r * t["c"] + c])
+                    partials = [Fraction(p, 1 << FRAC_W) for p in partials]
+                    out[(tok, n)] = model.y_group(partials, scales, job.absmax[tok])
+                else:
+                    ws = job.ws_tensor if job.smode == TENSOR else last["scales"][r]
+                    total = Fraction(last["sums"][(tok, r)][0], 1 << FRAC_W)
+                    out[(tok, n)] = model.y_row(total, ws, job.absmax[tok])
+    return out
+
+
+def bundles_of_tile(job, t, rng=None):
+    """Span bundles of one tile in array order, one pass per token.
+
+    Positions outside the mask carry random values, because nothing defines them.
+    """
+    def filler():
+        return rng.randint(-(1 << 20), 1 << 20) if rng else 0
+
+    result = []
+    for tok in range(job.batch):
+        pass_bundles = []
+        closes = job.smode == GROUP or t["rb_last"]
+        if closes:
+            if t["packed"]:
+                for m in range(ceil_div(t["rows"], 3)):
+                    mask, values = 0, [filler(), filler(), filler()]
+                    for j in range(3):
+                        r = 3 * m + j
+                        if r < t["rows"]:
+                            mask |= 1 << j
+                            values[j] = t["sums"][(tok, r)][0]
+                    pass_bundles.append([mask, values, (t["rb"] << 8) | (3 * m), tok, 0])
+            else:
+                for r in range(t["rows"]):
+                    sums = t["sums"][(tok, r)]
+                    values = (sums + [filler(), filler(), filler()])[:3]
+                    mask = (1 << len(sums)) - 1
+                    pass_bundles.append([mask, values, (t["rb"] << 8) | r, tok, 0])
+        if not pass_bundles:
+            pass_bundles.append([0, [filler(), filler(), filler()], rng.getrandbits(24) if rng else 0,
+                                 tok, 0])
+        pass_bundles[-1][4] = 1
+        result.extend(pass_bundles)
+    return result
+
+
+class Bench:
+    def __init__(self, dut, rng, aw_ready_p=0.7, w_ready_p=0.7, gap_p=0.3, commit_delay=(0, 20)):
+        self.dut, self.rng = dut, rng
+        self.aw_ready_p, self.w_ready_p, self.gap_p = aw_ready_p, w_ready_p, gap_p
+        self.commit_delay = commit_delay
+        self.memory = {}
+        self.bursts = []
+        self.status = []
+        self.errors = []
+        self.credits = CREDITS
+        self.blocks_ready = 0
+        self.commits_sent = 0
+        self.absmax = [[0] * 8 for _ in range(2)]
+        self.job_words = [0, 0]
+        self.tasks = []
+        self.error_bursts = set()
+
+    async def reset(self, first=True):
+        dut = self.dut
+        if first:
+            # A falling edge on rst_n applies the asynchronous reset in simulation,
+            # whatever value the random initial state gave the flops.
+            dut.clk.value = 0
+            dut.rst_n.value = 1
+            await Timer(1, unit="ns")
+        dut.rst_n.value = 0
+        for name in ["prs_seq_tc_dq_valid", "prs_dec_sc_valid", "prs_lut_sp_valid",
+                     "prs_seq_commit", "prs_seq_dq_aw_ready", "prs_seq_dq_w_ready",
+                     "prs_seq_dq_b_valid", "prs_seq_flush_req", "prs_seq_flush"]:
+            getattr(dut, name).value = 0
+        dut.prs_seq_job_info.value = 0
+        dut.prs_act_absmax.value = 0
+        dut.prs_seq_tc_dq.value = 0
+        dut.prs_dec_sc_data.value = 0
+        dut.prs_lut_sp_mask.value = 0
+        dut.prs_lut_sp_value.value = 0
+        dut.prs_lut_sp_row.value = 0
+        dut.prs_lut_sp_token.value = 0
+        dut.prs_lut_sp_end.value = 0
+        dut.prs_seq_dq_b_resp.value = 0
+        if first:
+            cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        await ClockCycles(dut.clk, 3)
+        await ReadOnly()
+        for name in ["prs_dq_tc_ready", "prs_dq_sc_ready", "prs_dq_aw_valid", "prs_dq_w_valid"]:
+            assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        # The AXI peer shares the reset, so its bursts in flight are gone too.
+        self.pending_aw, self.pending_b, self.current = [], [], None
+        if first:
+            cocotb.start_soon(self.credit_monitor())
+            cocotb.start_soon(self.aw_w_responder())
+            cocotb.start_soon(self.status_monitor())
+
+    def set_job(self, job):
+        self.job_words[job.slot] = job.job_info()
+        self.dut.prs_seq_job_info.value = self.job_words[0] | (self.job_words[1] << JI_W)
+        for tok in range(8):
+            self.absmax[job.slot][tok] = job.absmax[tok] if tok < job.batch else 0
+        word = 0
+        for s in range(2):
+            for tok in range(8):
+                word |= self.absmax[s][tok] << ((s * 8 + tok) * 16)
+        self.dut.prs_act_absmax.value = word
+
+    async def credit_monitor(self):
+        while True:
+            await FallingEdge(self.dut.clk)
+            await ReadOnly()
+            if int(self.dut.prs_dq_credit.value):
+                self.credits += 1
+                assert self.credits <= CREDITS, "more credits returned than spent"
+
+    async def send_tile_commands(self, jobs):
+        dut = self.dut
+        for job in jobs:
+            for t in job.tiles:
+                word, _ = job.tile_command(t)
+                await FallingEdge(dut.clk)
+                dut.prs_seq_tc_dq_valid.value = 1
+                dut.prs_seq_tc_dq.value = word
+                await wait_ready(dut, dut.prs_dq_tc_ready)
+                dut.prs_seq_tc_dq_valid.value = 0
+
+    async def send_scales(self, jobs):
+        dut = self.dut
+        for job in jobs:
+            for t in job.tiles:
+                entries = t["scales"]
+                for b in range(ceil_div(len(entries), 32)):
+                    data = 0
+                    for j in range(32):
+                        i = 32 * b + j
+                        value = entries[i] if i < len(entries) else self.rng.getrandbits(16)
+                        data |= value << (16 * j)
+                    await FallingEdge(dut.clk)
+                    while self.rng.random() < self.gap_p:
+                        await FallingEdge(dut.clk)
+                    dut.prs_dec_sc_valid.value = 1
+                    dut.prs_dec_sc_data.value = data
+                    await wait_ready(dut, dut.prs_dq_sc_ready)
+                    dut.prs_dec_sc_valid.value = 0
+
+    async def send_bundles(self, jobs):
+        dut = self.dut
+        for job in jobs:
+            for t in job.tiles:
+                for mask, values, row, tok, end in bundles_of_tile(job, t, self.rng):
+                    await FallingEdge(dut.clk)
+                    while self.credits == 0 or self.rng.random() < self.gap_p:
+                        dut.prs_lut_sp_valid.value = 0
+                        await FallingEdge(dut.clk)
+                    self.credits -= 1
+                    dut.prs_lut_sp_valid.value = 1
+                    dut.prs_lut_sp_mask.value = mask
+                    packed = 0
+                    for j, v in enumerate(values):
+                        packed |= (v & ((1 << ACC_W) - 1)) << (j * ACC_W)
+                    dut.prs_lut_sp_value.value = packed
+                    dut.prs_lut_sp_row.value = row
+                    dut.prs_lut_sp_token.value = tok
+                    dut.prs_lut_sp_end.value = end
+        await FallingEdge(dut.clk)
+        dut.prs_lut_sp_valid.value = 0
+
+    async def send_commits(self, total_blocks):
+        """Commit each row block after the previous one's status, as the sequencer does."""
+        dut = self.dut
+        for block in range(total_blocks):
+            while len(self.status) < block:
+                await RisingEdge(dut.clk)
+            await ClockCycles(dut.clk, self.rng.randint(*self.commit_delay))
+            await FallingEdge(dut.clk)
+            dut.prs_seq_commit.value = 1
+            self.commits_sent += 1
+            await FallingEdge(dut.clk)
+            dut.prs_seq_commit.value = 0
+
+    async def aw_w_responder(self):
+        dut = self.dut
+        self.pending_aw = []
+        self.pending_b = []
+        self.current = None
+        while True:
+            pending_aw, pending_b = self.pending_aw, self.pending_b
+            await FallingEdge(dut.clk)
+            dut.prs_seq_dq_aw_ready.value = int(self.rng.random() < self.aw_ready_p)
+            dut.prs_seq_dq_w_ready.value = int(self.rng.random() < self.w_ready_p)
+            if pending_b and self.rng.random() < 0.5:
+                burst = pending_b.pop(0)
+                dut.prs_seq_dq_b_valid.value = 1
+                error = burst["index"] in self.error_bursts
+                dut.prs_seq_dq_b_resp.value = 2 if error else 0
+            else:
+                dut.prs_seq_dq_b_valid.value = 0
+                dut.prs_seq_dq_b_resp.value = 0
+            await ReadOnly()
+            if int(dut.prs_dq_aw_valid.value) and int(dut.prs_seq_dq_aw_ready.value):
+                addr = int(dut.prs_dq_aw_addr.value)
+                length = int(dut.prs_dq_aw_len.value) + 1
+                assert self.commits_sent > len(self.status), "AW before the block's commit"
+                assert 1 <= length <= 16, f"burst of {length} beats"
+                assert addr % 64 == 0, f"unaligned burst {addr:#x}"
+                assert addr // 4096 == (addr + 64 * length - 1) // 4096, \
+                    f"burst {addr:#x} x{length} crosses 4 KiB"
+                burst = {"addr": addr, "len": length, "beats": 0, "index": len(self.bursts)}
+                self.bursts.append(burst)
+                pending_aw.append(burst)
+            current = self.current
+            if int(dut.prs_dq_w_valid.value) and int(dut.prs_seq_dq_w_ready.value):
+                if current is None:
+                    assert pending_aw, "W beat before its AW"
+                    current = pending_aw.pop(0)
+                beat_addr = current["addr"] + 64 * current["beats"]
+                data = int(dut.prs_dq_w_data.value)
+                strb = int(dut.prs_dq_w_strb.value)
+                for byte in range(64):
+                    if (strb >> byte) & 1:
+                        self.memory[beat_addr + byte] = (data >> (8 * byte)) & 0xFF
+                current["beats"] += 1
+                last = int(dut.prs_dq_w_last.value)
+                assert last == (current["beats"] == current["len"]), \
+                    f"WLAST wrong on beat {current['beats']} of {current['len']}"
+                if last:
+                    pending_b.append(current)
+                    current = None
+            self.current = current
+
+    async def status_monitor(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.prs_dq_st_valid.value):
+                self.status.append((int(dut.prs_dq_st_slot.value), int(dut.prs_dq_st_code.value),
+                                    int(dut.prs_dq_st_loc.value)))
+
+    def dump(self):
+        dut = self.dut
+        names = ["tc_wr_ptr", "tc_sc_ptr", "tc_pr_ptr", "bd_count", "commits", "issue_half",
+                 "write_half", "claimed", "pass_count", "writer_active", "sc_beat"]
+        state = {n: int(getattr(dut, n).value) for n in names}
+        state["half_state"] = [int(dut.half_state[i].value) for i in range(2)]
+        state["credits"] = self.credits
+        for n in ["aw_busy", "aw_token", "rd_busy", "rd_token", "rd_beat", "rd_phase", "out_count",
+                  "w_bursts", "beat_count", "assembling", "aw_valid", "w_valid"]:
+            state[n] = int(getattr(dut.u_write, n).value)
+        state["bursts"] = len(self.bursts)
+        dut._log.error("stuck: %s", state)
+
+    def start_drivers(self, jobs, blocks):
+        self.tasks = [cocotb.start_soon(self.send_tile_commands(jobs)),
+                      cocotb.start_soon(self.send_scales(jobs)),
+                      cocotb.start_soon(self.send_bundles(jobs)),
+                      cocotb.start_soon(self.send_commits(blocks))]
+
+    def stop_drivers(self):
+        for task in self.tasks:
+            task.cancel()
+        self.tasks = []
+        dut = self.dut
+        for name in ["prs_seq_tc_dq_valid", "prs_dec_sc_valid", "prs_lut_sp_valid",
+                     "prs_seq_commit"]:
+            getattr(dut, name).value = 0
+
+    async def run_jobs(self, jobs, timeout=200000):
+        dut = self.dut
+        blocks = sum(ceil_div(j.n, 256) for j in jobs)
+        for job in jobs:
+            self.set_job(job)
+        self.start_drivers(jobs, blocks)
+        for _ in range(timeout):
+            await RisingEdge(dut.clk)
+            if len(self.status) == blocks:
+                break
+        if len(self.status) != blocks:
+            self.dump()
+        assert len(self.status) == blocks, f"{len(self.status)} of {blocks} block statuses"
+        await ClockCycles(dut.clk, 4)
+        assert int(dut.prs_dq_idle.value) == 1, "unit not idle after the last status"
+        assert self.credits == CREDITS, f"{self.credits} credits back of {CREDITS}"
+
+
+def check_memory(bench, jobs):
+    """Every output byte as the model predicts, and no other byte written."""
+    expected_bytes = {}
+    mismatches = []
+    for job in jobs:
+        for (tok, n), bits in expected_outputs(job).items():
+            addr = job.y_addr + tok * job.y_stride + 2 * n
+            expected_bytes[addr] = bits & 0xFF
+            expected_bytes[addr + 1] = bits >> 8
+    for addr, value in expected_bytes.items():
+        got = bench.memory.get(addr)
+        if got != value:
+            mismatches.append((addr, got, value))
+    stray = set(bench.memory) - set(expected_bytes)
+    assert not stray, f"{len(stray)} bytes written outside the outputs, first {min(stray):#x}"
+    assert not mismatches, f"{len(mismatches)} output bytes wrong, first {mismatches[:4]}"
+    return len(expected_bytes) // 2
+
+
+async def start(dut, seed_offset=0, **kwargs):
+    rng = random.Random(int(os.environ.get("COCOTB_RANDOM_SEED", "7")) + seed_offset)
+    bench = Bench(dut, rng, **kwargs)
+    await bench.reset()
+    return bench, rng
+
+
+def set_sums(job, fn):
+    for t in job.tiles:
+        for key in list(t["sums"]):
+            t["sums"][key] = fn(t, key, t["sums"][key])
+
+
+@cocotb.test()
+async def test_directed_row(dut):
+    """Ties, tiny and huge scales, subnormal results, overflow and signed zeros, per row."""
+    bench, rng = await start(dut, 1)
+    job = Job(rng, 0, ROW, 2, 24, 384, 0x10000, 64 * 4, absmax=[0x42FE, 0x3F80])
+    fill_random(job, rng)
+    tile = job.tiles[-1]
+    cases = [
+        (0, 0x3F80), (5, 0x3F80), (-5, 0x3F80), (0, 0xBF80),          # zeros and signs
+        (1, 0x0001), (7, 0x0040),                                       # subnormal scale is zero
+        (3, 0x0080), (1, 0x0080), (255, 0x0080), (-129, 0x0080),        # BF16 subnormal results
+        ((1 << 21) - 1, 0x7F7F), (-(1 << 21), 0x7F7F), (1, 0x7F7F),     # overflow and huge
+        (257, 0x3F80), (259, 0x3F80), (385, 0x3B80), (127, 0x3C01),     # ties in the rounding
+        (1, 0x0100), (2, 0x0081), (0x3FFFFF // 3, 0x2000), (-1, 0x8080),
+        (100, 0x1000), (-100, 0x0F00), (4095, 0xFF7F),
+    ]
+    for r, (total, ws) in enumerate(cases):
+        tile["scales"][r] = ws
+        for tok in range(2):
+            tile["sums"][(tok, r)] = [total << FRAC_W]
+    bench.set_job(job)
+    await bench.run_jobs([job])
+    count = check_memory(bench, [job])
+    assert bench.status == [(0, 0, 0)]
+    dut._log.info("directed per-row outputs checked: %d", count)
+
+
+@cocotb.test()
+async def test_directed_group(dut):
+    """Cancellation across groups, tiny scales and a zero activation scale, per group."""
+    bench, rng = await start(dut, 2)
+    job = Job(rng, 1, GROUP, 2, 5, 384 * 2 + 100, 0x20000, 64 * 2, absmax=[0x42FE, 0x0000])
+    fill_random(job, rng)
+    one = 0x3F80
+    plan = {
+        0: [127 << 19, 1, -(127 << 19), 0, 0, 0, 0],
+        1: [1, 127 << 19, -(127 << 19), 3, -3, 0, 0],
+        2: [16256, -16256, 0, 0, 0, 0, 0],
+        3: [1, 1, 1, 1, 1, 1, 1],
+        4: [-1, 0, 0, 0, 0, 0, 0],
+    }
+    scales = {0: one, 1: one, 2: one, 3: 0x0080, 4: 0x8080}
+    for t in job.tiles:
+        for r in range(t["rows"]):
+            for c in range(t["c"]):
+                g = 3 * t["slice"] + c
+                t["scales"][r * t["c"] + c] = scales[r]
+                for tok in range(2):
+                    t["sums"][(tok, r)][c] = plan[r][g] << FRAC_W
+    await bench.run_jobs([job])
+    check_memory(bench, [job])
+    y = expected_outputs(job)
+    assert y[(0, 0)] == 0x3F80, f"cancellation case gives {y[(0, 0)]:#06x}"
+    assert bench.status == [(1, 0, 0)]
+
+
+async def random_jobs(dut, seed_offset, modes, count, **kwargs):
+    bench, rng = await start(dut, seed_offset, **kwargs)
+    jobs = []
+    for i in range(count):
+        smode = modes[i % len(modes)]
+        batch = rng.choice([1, 2, 3, 8])
+        n = rng.choice([1, 2, 3, 17, 40, 256, 300])
+        k = rng.choice([128, 129, 384, 500, 1000])
+        stride = 64 * ceil_div(2 * n, 64) + 64 * rng.randint(0, 2)
+        y_addr = 0x100000 * (i + 1) + 64 * rng.randint(0, 127)
+        job = Job(rng, i % 2, smode, batch, n, k, y_addr, stride)
+        fill_random(job, rng)
+        jobs.append(job)
+    # Both slots hold one job each at a time, so run jobs in pairs.
+    total = 0
+    for i in range(0, len(jobs), 2):
+        pair = jobs[i:i + 2]
+        bench.status = []
+        bench.commits_sent = 0
+        bench.memory = {}
+        await bench.run_jobs(pair)
+        total += check_memory(bench, pair)
+        assert all(code == 0 for _, code, _ in bench.status), bench.status
+    dut._log.info("random outputs checked: %d", total)
+
+
+@cocotb.test()
+async def test_random_row_tensor(dut):
+    """Random per-tensor and per-row jobs."""
+    await random_jobs(dut, 3, [TENSOR, ROW], 4)
+
+
+@cocotb.test()
+async def test_random_group(dut):
+    """Random per-group jobs, including packed tails and one-row tiles."""
+    await random_jobs(dut, 4, [GROUP], 4)
+
+
+@cocotb.test()
+async def test_slverr(dut):
+    """SLVERR on one burst gives code 0x30 with that burst's address, and later blocks still run."""
+    bench, rng = await start(dut, 5)
+    job = Job(rng, 0, ROW, 8, 600, 128, 0x7F000 + 64 * 40, 64 * 9)
+    fill_random(job, rng)
+    bench.error_bursts = {5}
+    await bench.run_jobs([job])
+    check_memory(bench, [job])
+    failing = bench.bursts[5]
+    first_block_bursts = [b for b in bench.bursts if b["index"] <= 5]
+    assert bench.status[0] == (0, 0x30, failing["addr"]), (bench.status[0], failing["addr"])
+    assert bench.status[1][1] == 0 and bench.status[2][1] == 0, bench.status
+    assert first_block_bursts
+
+
+@cocotb.test()
+async def test_commit_gating(dut):
+    """No write starts before its commit, and a full buffer holds the array back."""
+    bench, rng = await start(dut, 6, commit_delay=(300, 400), gap_p=0.0)
+    job = Job(rng, 1, TENSOR, 4, 256 * 5, 128, 0x300000, 512)
+    fill_random(job, rng)
+    await bench.run_jobs([job])
+    check_memory(bench, [job])
+    assert len(bench.status) == 5
+
+
+@cocotb.test()
+async def test_error_sign(dut):
+    """Per group sums where the kept error term decides the result, rounding up and down."""
+    bench, rng = await start(dut, 7)
+    job = Job(rng, 0, GROUP, 1, 8, 384 * 3, 0x40000, 64, absmax=[0x42FE])
+    fill_random(job, rng)
+    big = 127 << 19
+    plan = {0: [big, 7, -big], 1: [big, 5, -big], 2: [big, 4, -big], 3: [big, 12, -big],
+            4: [-big, -7, big], 5: [big, 1, -big], 6: [big, 3, 0, -big], 7: [7, big, -big]}
+    for t in job.tiles:
+        for r in range(t["rows"]):
+            for c in range(t["c"]):
+                g = 3 * t["slice"] + c
+                t["scales"][r * t["c"] + c] = 0x3F80
+                t["sums"][(0, r)][c] = (plan[r] + [0] * 9)[g] << FRAC_W
+    await bench.run_jobs([job])
+    check_memory(bench, [job])
+    y = expected_outputs(job)
+    assert y[(0, 0)] == 0x40E0 and y[(0, 4)] == 0xC0E0, (hex(y[(0, 0)]), hex(y[(0, 4)]))
+
+
+@cocotb.test()
+async def test_random_group_cancel(dut):
+    """Random per-group rows whose large terms cancel, scales spread over 2^+-20."""
+    bench, rng = await start(dut, 8)
+    job = Job(rng, 1, GROUP, 3, 40, 384 * 4 + 50, 0x50000, 128)
+    fill_random(job, rng)
+    groups = sum(t["c"] for t in job.tiles if t["rb"] == 0)
+    for r in range(job.n):
+        ws = random_bf16(rng, -20, 20)
+        big = rng.randint(1 << 13, 16256) * rng.choice([1, -1])
+        for tok in range(job.batch):
+            terms = [rng.randint(-40, 40) for _ in range(groups)]
+            first, second = rng.sample(range(groups), 2)
+            terms[first], terms[second] = big, -big
+            i = 0
+            for t in job.tiles:
+                for c in range(t["c"]):
+                    t["sums"][(tok, r)][c] = terms[i] << FRAC_W
+                    t["scales"][r * t["c"] + c] = ws
+                    i += 1
+    await bench.run_jobs([job])
+    count = check_memory(bench, [job])
+    dut._log.info("cancellation outputs checked: %d", count)
+
+
+@cocotb.test()
+async def test_two_errors(dut):
+    """Two SLVERR responses in one block report the first burst's address."""
+    bench, rng = await start(dut, 9)
+    job = Job(rng, 1, TENSOR, 4, 256, 128, 0x90000 + 64 * 60, 1024)
+    fill_random(job, rng)
+    bench.error_bursts = {1, 3}
+    await bench.run_jobs([job])
+    check_memory(bench, [job])
+    assert len(bench.bursts) == 5, f"{len(bench.bursts)} bursts, the block has five"
+    assert bench.status == [(1, 0x30, bench.bursts[1]["addr"])], bench.status
+
+
+async def abort_job(bench, dut, job, hold_reset):
+    """Start a job, then stop it in mid-write by flush or by reset."""
+    blocks = ceil_div(job.n, 256)
+    bench.set_job(job)
+    bench.start_drivers([job], blocks)
+    while len(bench.bursts) < 3:
+        await RisingEdge(dut.clk)
+    if hold_reset:
+        bench.stop_drivers()
+        dut.rst_n.value = 0
+        await ClockCycles(dut.clk, 2)
+        await ReadOnly()
+        for name in ["prs_dq_tc_ready", "prs_dq_sc_ready", "prs_dq_aw_valid",
+                     "prs_dq_w_valid", "prs_dq_credit", "prs_dq_st_valid"]:
+            assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
+        await FallingEdge(dut.clk)
+        bench.memory.clear()
+        await bench.reset(first=False)
+        return
+    await FallingEdge(dut.clk)
+    dut.prs_seq_flush_req.value = 1
+    await ReadOnly()
+    pending = int(dut.prs_dq_aw_valid.value)
+    issued = len(bench.bursts)
+    for _ in range(20000):
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.prs_dq_idle.value) and not int(dut.prs_dq_aw_valid.value):
+            break
+    assert int(dut.prs_dq_idle.value), "no idle after flush request"
+    assert len(bench.bursts) <= issued + pending, "a burst started after the flush request"
+    await FallingEdge(dut.clk)
+    bench.stop_drivers()
+    await FallingEdge(dut.clk)
+    dut.prs_seq_flush.value = 1
+    await FallingEdge(dut.clk)
+    dut.prs_seq_flush.value = 0
+    dut.prs_seq_flush_req.value = 0
+
+
+async def run_after_abort(dut, seed_offset, hold_reset):
+    bench, rng = await start(dut, seed_offset, aw_ready_p=0.3, w_ready_p=0.3)
+    first = Job(rng, 0, ROW, 8, 700, 500, 0xA0000, 64 * 24)
+    fill_random(first, rng)
+    await abort_job(bench, dut, first, hold_reset)
+    bench.credits = CREDITS
+    bench.status = []
+    bench.commits_sent = 0
+    bench.memory = {}
+    bench.bursts = []
+    second = Job(rng, 1, GROUP, 2, 30, 700, 0xB0000, 128)
+    fill_random(second, rng)
+    await bench.run_jobs([second])
+    check_memory(bench, [second])
+    assert bench.status == [(1, 0, 0)], bench.status
+
+
+@cocotb.test()
+async def test_flush(dut):
+    """Flush request stops new bursts and finishes started ones; flush frees everything."""
+    await run_after_abort(dut, 10, hold_reset=False)
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Reset in mid-write keeps every ready and valid low, and the next job runs clean."""
+    await run_after_abort(dut, 11, hold_reset=True)
+
+
+async def measure_rate(dut, bench, jobs):
+    """Bundles taken per cycle from the first bundle to the last."""
+    pops = []
+
+    async def count():
+        cycle = 0
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            cycle += 1
+            if int(dut.bd_pop.value):
+                pops.append(cycle)
+
+    task = cocotb.start_soon(count())
+    await bench.run_jobs(jobs)
+    task.cancel()
+    return len(pops) / (pops[-1] - pops[0] + 1)
+
+
+@cocotb.test()
+async def test_throughput(dut):
+    """With no stalls around it, the unit takes one bundle per cycle per row and per group."""
+    bench, rng = await start(dut, 12, gap_p=0.0, aw_ready_p=1.0, w_ready_p=1.0,
+                             commit_delay=(0, 0))
+    rates = {}
+    for name, smode, k in [("per row, packed", ROW, 128), ("per group, unpacked", GROUP, 768)]:
+        job = Job(rng, 0, smode, 4, 512, k, 0xC0000, 1024)
+        fill_random(job, rng)
+        bench.status = []
+        bench.commits_sent = 0
+        bench.memory = {}
+        rates[name] = await measure_rate(dut, bench, [job])
+        check_memory(bench, [job])
+    dut._log.info("bundles per cycle: %s", rates)
+    for name, rate in rates.items():
+        assert rate >= 0.95, f"{name}: {rate:.3f} bundles per cycle"
+
+
+@cocotb.test()
+async def test_scale_reuse(dut):
+    """Per row with two slices: every row block's scales land in the same store half."""
+    bench, rng = await start(dut, 13)
+    job = Job(rng, 0, ROW, 2, 600, 700, 0xD0000, 64 * 20)
+    fill_random(job, rng)
+    await bench.run_jobs([job])
+    check_memory(bench, [job])
+    assert [code for _, code, _ in bench.status] == [0, 0, 0], bench.status
+
+
+@cocotb.test()
+async def test_scale_reuse_small(dut):
+    """Two small per-row jobs whose scales take the same store words one after the other."""
+    bench, rng = await start(dut, 14)
+    first = Job(rng, 0, ROW, 1, 10, 700, 0xE0000, 64)
+    second = Job(rng, 1, ROW, 2, 12, 700, 0xF0000, 64)
+    fill_random(first, rng)
+    fill_random(second, rng)
+    await bench.run_jobs([first, second])
+    check_memory(bench, [first, second])
+    assert [code for _, code, _ in bench.status] == [0, 0], bench.status

@@ -1,0 +1,11 @@
+rtl/dq/prs_dq_pipe.v
+rtl/dq/prs_dq_fmul.v
+rtl/dq/prs_dq_imul.v
+rtl/dq/prs_dq_fadd.v
+rtl/dq/prs_dq_bf16.v
+rtl/dq/prs_dq_twosum.v
+rtl/dq/prs_dq_scale.v
+rtl/dq/prs_dq_fp.v
+rtl/dq/prs_dq_obuf.v
+rtl/dq/prs_dq_write.v
+rtl/dq/prs_dq.v

@@ -1,0 +1,109 @@
+// Output buffer of two row blocks, gathering results into words of sixteen rows.
+module prs_dq_obuf (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         clear,
+    // results
+    input  wire         res_valid,
+    input  wire         res_end,
+    input  wire         res_half,
+    input  wire [  2:0] res_token,
+    input  wire [  7:0] res_row,
+    input  wire [  2:0] res_mask,
+    input  wire [ 47:0] res_value,
+    // reads for the write-back, data one cycle after a grant
+    input  wire         rd_en,
+    input  wire [  7:0] rd_addr,
+    output wire         rd_grant,
+    output wire [255:0] rd_data
+);
+
+  localparam integer WORD_W = 256;
+  localparam integer ADDR_W = 8;
+  localparam integer ROWS_PER_WORD = 16;
+
+  // LANE ADDRESSES
+  // Lane j carries row res_row + j, so the lanes of one result span at
+  // most two words.
+  wire [8:0] lane_row[0:2];
+  wire [ADDR_W-1:0] lane_addr[0:2];
+
+  genvar j;
+  generate
+    for (j = 0; j < 3; j = j + 1) begin : g_lane
+      assign lane_row[j]  = {1'b0, res_row} + j[8:0];
+      assign lane_addr[j] = {res_half, res_token, lane_row[j][7:4]};
+    end
+  endgenerate
+
+  wire [ADDR_W-1:0] top_addr = res_mask[2] ? lane_addr[2] : (res_mask[1] ? lane_addr[1] : lane_addr[0]);
+
+  // GATHER
+  reg gather_valid;
+  reg [ADDR_W-1:0] gather_addr;
+  reg [WORD_W-1:0] gather_data;
+
+  wire data_in = res_valid & ~res_end & (res_mask != 3'b000);
+  wire move_on = data_in & gather_valid & (gather_addr != top_addr);
+  wire flush = res_valid & res_end & gather_valid;
+
+  reg [WORD_W-1:0] old_merged;
+  reg [WORD_W-1:0] new_merged;
+  integer lane;
+  integer slot;
+  always @(*) begin
+    old_merged = gather_data;
+    new_merged = move_on ? {WORD_W{1'b0}} : gather_data;
+    for (lane = 0; lane < 3; lane = lane + 1) begin
+      for (slot = 0; slot < ROWS_PER_WORD; slot = slot + 1) begin
+        if (res_mask[lane] && lane_row[lane][3:0] == slot[3:0]) begin
+          if (lane_addr[lane] == gather_addr) begin
+            old_merged[slot*16+:16] = res_value[lane*16+:16];
+          end
+          if (lane_addr[lane] == top_addr) begin
+            new_merged[slot*16+:16] = res_value[lane*16+:16];
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gather_valid <= 1'b0;
+      gather_addr  <= {ADDR_W{1'b0}};
+    end else if (clear) begin
+      gather_valid <= 1'b0;
+    end else if (res_valid && res_end) begin
+      gather_valid <= 1'b0;
+    end else if (data_in) begin
+      gather_valid <= 1'b1;
+      gather_addr  <= top_addr;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (data_in) begin
+      gather_data <= new_merged;
+    end
+  end
+
+  // RAM PORT
+  // Gathered words win the port, because the datapath never stalls.
+  wire wr = move_on | flush;
+  assign rd_grant = rd_en & ~wr;
+
+  prs_ram_sp #(
+      .DEPTH (256),
+      .WIDTH (WORD_W),
+      .ADDR_W(ADDR_W)
+  ) u_ram (
+      .clk  (clk),
+      .ce   (wr | rd_en),
+      .we   (wr),
+      .addr (wr ? gather_addr : rd_addr),
+      .wdata(flush ? gather_data : old_merged),
+      .rdata(rd_data)
+  );
+
+endmodule

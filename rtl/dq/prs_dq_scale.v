@@ -1,0 +1,119 @@
+// Weight scale store of two tiles, three consecutive entries read per cycle.
+module prs_dq_scale (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         clear,
+    // beat writes
+    input  wire         wr_valid,
+    output wire         wr_ready,
+    input  wire         wr_half,
+    input  wire [  4:0] wr_beat,
+    input  wire [511:0] wr_data,
+    // entry reads, data one cycle after rd_en
+    input  wire         rd_en,
+    input  wire         rd_half,
+    input  wire [  9:0] rd_base,
+    output wire [ 47:0] rd_scales
+);
+
+  localparam integer WORD_W = 256;  // sixteen entries
+  localparam integer DEPTH = 256;
+  localparam integer AW = 8;
+
+  // READ ADDRESSES
+  // Entries base to base + 2 lie in word w0 and possibly w0 + 1, which sit
+  // in opposite parity banks, so both are read in one cycle.
+  wire [5:0] first_word = rd_base[9:4];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [5:0] next_word = first_word + 1'b1;  // its parity is the opposite bank
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [AW-1:0] first_addr = {2'b00, rd_half, first_word[5:1]};
+  wire [AW-1:0] next_addr = {2'b00, rd_half, next_word[5:1]};
+  wire [AW-1:0] bank0_rd_addr = first_word[0] ? next_addr : first_addr;
+  wire [AW-1:0] bank1_rd_addr = first_word[0] ? first_addr : next_addr;
+
+  reg [AW-1:0] bank0_tag;
+  reg [AW-1:0] bank1_tag;
+  reg bank0_tag_valid;
+  reg bank1_tag_valid;
+
+  wire bank0_rd = rd_en & ~(bank0_tag_valid & (bank0_tag == bank0_rd_addr));
+  wire bank1_rd = rd_en & ~(bank1_tag_valid & (bank1_tag == bank1_rd_addr));
+
+  // WRITES YIELD TO READS
+  // A beat is two words, the even one in bank 0 and the odd one in bank 1.
+  wire [AW-1:0] wr_addr = {2'b00, wr_half, wr_beat};
+  assign wr_ready = ~bank0_rd & ~bank1_rd;
+  wire wr = wr_valid & wr_ready;
+
+  // TAGS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank0_tag <= {AW{1'b0}};
+      bank1_tag <= {AW{1'b0}};
+      bank0_tag_valid <= 1'b0;
+      bank1_tag_valid <= 1'b0;
+    end else if (clear) begin
+      bank0_tag_valid <= 1'b0;
+      bank1_tag_valid <= 1'b0;
+    end else begin
+      if (bank0_rd) begin
+        bank0_tag <= bank0_rd_addr;
+        bank0_tag_valid <= 1'b1;
+      end else if (wr && bank0_tag == wr_addr) begin
+        bank0_tag_valid <= 1'b0;
+      end
+      if (bank1_rd) begin
+        bank1_tag <= bank1_rd_addr;
+        bank1_tag_valid <= 1'b1;
+      end else if (wr && bank1_tag == wr_addr) begin
+        bank1_tag_valid <= 1'b0;
+      end
+    end
+  end
+
+  // BANKS
+  wire [WORD_W-1:0] bank0_rdata;
+  wire [WORD_W-1:0] bank1_rdata;
+
+  prs_ram_sp #(
+      .DEPTH (DEPTH),
+      .WIDTH (WORD_W),
+      .ADDR_W(AW)
+  ) u_bank0 (
+      .clk  (clk),
+      .ce   (bank0_rd | wr),
+      .we   (wr),
+      .addr (wr ? wr_addr : bank0_rd_addr),
+      .wdata(wr_data[WORD_W-1:0]),
+      .rdata(bank0_rdata)
+  );
+
+  prs_ram_sp #(
+      .DEPTH (DEPTH),
+      .WIDTH (WORD_W),
+      .ADDR_W(AW)
+  ) u_bank1 (
+      .clk  (clk),
+      .ce   (bank1_rd | wr),
+      .we   (wr),
+      .addr (wr ? wr_addr : bank1_rd_addr),
+      .wdata(wr_data[2*WORD_W-1:WORD_W]),
+      .rdata(bank1_rdata)
+  );
+
+  // ENTRY SELECT
+  reg first_odd_s1;
+  reg [3:0] offset_s1;
+
+  always @(posedge clk) begin
+    if (rd_en) begin
+      first_odd_s1 <= first_word[0];
+      offset_s1 <= rd_base[3:0];
+    end
+  end
+
+  wire [2*WORD_W-1:0] window = first_odd_s1 ? {bank0_rdata, bank1_rdata} : {bank1_rdata, bank0_rdata};
+  assign rd_scales = window[{1'b0, offset_s1, 4'b0}+:48];
+
+endmodule

@@ -1,0 +1,75 @@
+// One compensated accumulation step: (s, e) plus a term, or a bypass when the term is absent.
+module prs_dq_twosum (
+    input  wire        clk,
+    input  wire [36:0] sum_in,
+    input  wire [36:0] err_in,
+    input  wire [36:0] term,
+    input  wire        use_term,
+    output wire [36:0] sum_out,
+    output wire [36:0] err_out
+);
+
+  localparam integer FP_W = 37;
+  localparam integer ADD_LAT = 5;
+
+  // S PLUS TERM
+  wire [FP_W-1:0] sum_next;
+  wire [FP_W-1:0] sum_error;
+
+  prs_dq_fadd u_sum (
+      .clk(clk),
+      .a  (sum_in),
+      .b  (term),
+      .sum(sum_next),
+      .err(sum_error)
+  );
+
+  wire [FP_W-1:0] err_delayed;
+  wire [FP_W-1:0] sum_bypass;
+  wire use_mid;
+
+  prs_dq_pipe #(
+      .WIDTH(2 * FP_W + 1),
+      .DEPTH(ADD_LAT)
+  ) u_first_delay (
+      .clk     (clk),
+      .rst_n   (1'b1),
+      .clear   (1'b0),
+      .in_data ({err_in, sum_in, use_term}),
+      .out_data({err_delayed, sum_bypass, use_mid})
+  );
+
+  // E PLUS ROUNDING ERROR
+  wire [FP_W-1:0] err_next;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [FP_W-1:0] err_unused;  // the error of e plus error is dropped
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  prs_dq_fadd u_err (
+      .clk(clk),
+      .a  (err_delayed),
+      .b  (sum_error),
+      .sum(err_next),
+      .err(err_unused)
+  );
+
+  wire [FP_W-1:0] err_keep;
+  wire [FP_W-1:0] sum_keep;
+  wire [FP_W-1:0] sum_new;
+  wire use_out;
+
+  prs_dq_pipe #(
+      .WIDTH(3 * FP_W + 1),
+      .DEPTH(ADD_LAT)
+  ) u_second_delay (
+      .clk     (clk),
+      .rst_n   (1'b1),
+      .clear   (1'b0),
+      .in_data ({err_delayed, sum_bypass, sum_next, use_mid}),
+      .out_data({err_keep, sum_keep, sum_new, use_out})
+  );
+
+  assign sum_out = use_out ? sum_new : sum_keep;
+  assign err_out = use_out ? err_next : err_keep;
+
+endmodule
