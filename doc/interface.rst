@@ -179,7 +179,8 @@ registers. Reset values are zero unless given.
      - [15:0] ring index of the failing descriptor
 
 ``irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. BUSY is
-high while any descriptor between RING_DONE and RING_HEAD is unfinished.
+high while RING_DONE differs from RING_HEAD, including while the ring is
+halted or disabled with descriptors pending.
 
 Ring
 ----
@@ -484,7 +485,7 @@ the exact partials P[t][n][g] over the elements of scale group g.
 Dequantization (build D)
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A BF16 weight scale ws that is subnormal counts as zero. A NaN or infinite
+A BF16 weight scale ws that is subnormal counts as a zero of its own sign. A NaN or infinite
 weight scale aborts the job. Products and sums of zero follow IEEE 754 sign
 rules, and the integer zero converts to +0.
 
@@ -566,8 +567,11 @@ engine reports the first error in that order.
      - AXI error response on a completion record write
      - record address
 
-Within one weight beat an error response ranks before any content of the
-beat. Within a beat, codes rank by byte address. A stream longer than its
+Within one weight or activation beat an error response ranks before any
+content of the beat. Within a beat, codes rank by byte address. A five-trit
+byte is checked when it holds a trit of a group of the part, even if its
+other trits are padding. A residual entry with both an index of 384 or more
+and a NaN value reports code 0x25. A stream longer than its
 layout is found after the last tile, so the last row block is not written.
 
 Outcome of an error:

@@ -10,9 +10,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/prs_top.v" -match "*prs_act_tsum*"
 // The AXI4-Lite protection inputs carry no meaning for these registers.
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*s_axil_*prot*"
 
-// Every module includes the shared constant files whole and uses a few.
-lint_off -rule UNUSEDPARAM -file "*rtl/include/*.vh"
-
 // The synchronizer's last stage is the asynchronous reset of the whole block,
 // and it is itself clocked from the stage before it.
 lint_off -rule SYNCASYNCNET -file "*rtl/common/prs_sync_rst.v"

@@ -77,8 +77,10 @@ module prs_top #(
     output wire              irq
 );
 
-`include "prs_defs.vh"
-`include "prs_cmd.vh"
+  /* verilator lint_off UNUSEDPARAM */  // shared constants, few used here
+  `include "prs_defs.vh"
+  `include "prs_cmd.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer ACC_W = (BUILD_R != 0) ? PRS_ACC_W_R : PRS_ACC_W_D;
 

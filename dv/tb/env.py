@@ -1,0 +1,383 @@
+import logging
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, First, RisingEdge, Timer
+from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiRam
+from cocotbext.axi.sparse_memory import SparseMemory
+
+from prs_model import build as bd
+from prs_model import job as jb
+from prs_model import reference as rf
+from prs_model import stream as st
+from wport import WeightPort
+
+CLOCK_NS = 2
+ADDR_W = 40
+BEAT = 64
+REGISTERS = [jb.REG_ID, jb.REG_VERSION, jb.REG_BUILD, jb.REG_CTRL, jb.REG_STATUS,
+             jb.REG_RING_BASE_LO, jb.REG_RING_BASE_HI, jb.REG_RING_SIZE, jb.REG_RING_HEAD,
+             jb.REG_RING_TAIL, jb.REG_RING_DONE, jb.REG_IRQ_STATUS, jb.REG_IRQ_ENABLE,
+             jb.REG_ERR_CODE, jb.REG_ERR_LOC_LO, jb.REG_ERR_LOC_HI, jb.REG_ERR_JOB]
+
+
+class FaultInjector:
+    """Makes the data-port RAM answer SLVERR on chosen beat addresses."""
+
+    def __init__(self, ram, faults):
+        self.faults = faults
+        self.hits = []
+        read_if, write_if = ram.read_if, ram.write_if
+        plain_read, plain_write = read_if._read, write_if._write
+
+        async def read(address, length):
+            if address & ~(BEAT - 1) in self.faults.d_read:
+                self.hits.append(("read", address))
+                raise OSError("injected read error")
+            return await plain_read(address, length)
+
+        async def write(address, data):
+            if address & ~(BEAT - 1) in self.faults.write:
+                self.hits.append(("write", address))
+                raise OSError("injected write error")
+            return await plain_write(address, data)
+
+        read_if._read = read
+        write_if._write = write
+
+
+def pause_generator(rng, fraction):
+    while True:
+        yield bool(rng.random() < fraction)
+
+
+class DataPortMonitor:
+    """Records m_axi_d bursts and checks the rules the engine must keep."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.violations = []
+        self.writes = []
+        self.reads = []
+        self.task = cocotb.start_soon(self._run())
+
+    def _check(self, kind, rid, address, length, size, burst):
+        last = address + BEAT * (length + 1) - 1
+        if size != 6 or burst != 1:
+            self.violations.append(f"{kind} {address:#x}: size {size} burst {burst}")
+        if address % BEAT:
+            self.violations.append(f"{kind} {address:#x}: not beat aligned")
+        if address >> 12 != last >> 12:
+            self.violations.append(f"{kind} {address:#x} len {length}: crosses a 4 KiB boundary")
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if not int(dut.rst_n.value):
+                continue
+            if int(dut.m_axi_d_awvalid.value) and int(dut.m_axi_d_awready.value):
+                entry = (int(dut.m_axi_d_awid.value), int(dut.m_axi_d_awaddr.value), int(dut.m_axi_d_awlen.value))
+                self._check("AW", *entry, int(dut.m_axi_d_awsize.value), int(dut.m_axi_d_awburst.value))
+                self.writes.append(entry)
+            if int(dut.m_axi_d_arvalid.value) and int(dut.m_axi_d_arready.value):
+                entry = (int(dut.m_axi_d_arid.value), int(dut.m_axi_d_araddr.value), int(dut.m_axi_d_arlen.value))
+                self._check("AR", *entry, int(dut.m_axi_d_arsize.value), int(dut.m_axi_d_arburst.value))
+                self.reads.append(entry)
+
+
+class Testbench:
+    def __init__(self, dut, seed, backpressure=0.0, w_latency=180, w_stall=0.1, w_spread=8, w_shuffle=True):
+        self.dut = dut
+        self.rng = np.random.default_rng(seed)
+        self.config = jb.Config(build_r=int(dut.BUILD_R.value) if hasattr(dut, "BUILD_R") else 0,
+                                lanes=int(dut.LANES.value) if hasattr(dut, "LANES") else 96,
+                                addr_w=ADDR_W)
+        self.log = logging.getLogger("cocotb.tb")
+        self.model = jb.Engine(self.config)
+        self.model_mem = jb.ModelMemory(ADDR_W)
+        self.mem = SparseMemory(2 ** ADDR_W)
+        self.faults = jb.Faults()
+        self.factory = bd.JobFactory(self.rng, config=self.config)
+        self.regions = {"w": [], "x": [], "y": [], "slot": []}
+        self.measured = None
+
+        # Reset falls after time 0 and before the first clock edge, so every
+        # asynchronous reset sees an edge whatever the random initial state is.
+        dut.rst_n.value = 1
+        Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False)
+
+        logging.getLogger(f"cocotb.{dut._name}").setLevel(logging.WARNING)
+        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n, reset_active_level=False)
+        self.ram = AxiRam(AxiBus.from_prefix(dut, "m_axi_d"), dut.clk, dut.rst_n, reset_active_level=False, mem=self.mem)
+        self.injector = FaultInjector(self.ram, self.faults)
+        self.wport = WeightPort(dut, self.mem, self.rng, latency=w_latency, stall=w_stall,
+                                spread=w_spread, shuffle=w_shuffle, ar_gap=backpressure)
+        self.wport.faults = self.faults.w_read
+        self.monitor = DataPortMonitor(dut)
+        for log in (self.axil.write_if.log, self.axil.read_if.log, self.ram.write_if.log, self.ram.read_if.log):
+            log.setLevel(logging.WARNING)
+
+        if backpressure:
+            self.apply_backpressure(backpressure)
+
+    def apply_backpressure(self, fraction):
+        rng = self.rng
+        for channel in (self.ram.write_if.aw_channel, self.ram.write_if.w_channel, self.ram.write_if.b_channel,
+                        self.ram.read_if.ar_channel, self.ram.read_if.r_channel,
+                        self.axil.write_if.aw_channel, self.axil.write_if.w_channel, self.axil.write_if.b_channel,
+                        self.axil.read_if.ar_channel, self.axil.read_if.r_channel):
+            channel.set_pause_generator(pause_generator(rng, fraction))
+
+    # RESET
+
+    async def reset(self, cycles=8):
+        await Timer(CLOCK_NS / 4, unit="ns")
+        self.dut.rst_n.value = 0
+        await ClockCycles(self.dut.clk, cycles)
+        self.dut.rst_n.value = 1
+        self.model.reset()
+        self.wport.flush()
+        await RisingEdge(self.dut.clk)
+
+    # MEMORY
+
+    def poke(self, address, data):
+        self.mem.write(address, bytes(data))
+        self.model_mem.write(address, bytes(data))
+
+    def place(self, image):
+        """Place a job's inputs in both memories."""
+        scratch = jb.ModelMemory(ADDR_W)
+        self.factory.place(scratch, image)
+        for base, block in scratch.blocks.items():
+            self.poke(base, block)
+
+    # REGISTERS
+
+    async def write_reg(self, offset, value, strobe=0xF, expect=None):
+        """Write a register on the block and in the model, and compare responses."""
+        data = value.to_bytes(4, "little")
+        lanes = [i for i in range(4) if strobe >> i & 1]
+        start, stop = lanes[0], lanes[-1] + 1
+        assert lanes == list(range(start, stop)), "strobe must be one run of lanes"
+        response = await self.axil.write(offset + start, data[start:stop])
+        want = self.model.write(offset, value, strobe)
+        if expect is not None:
+            assert want == expect, f"model answers {want} to write {offset:#x}"
+        assert int(response.resp) == want, f"write {offset:#x}={value:#x}: resp {int(response.resp)}, model {want}"
+        return want
+
+    async def read_reg(self, offset):
+        response = await self.axil.read(offset, 4)
+        return int.from_bytes(response.data, "little"), int(response.resp)
+
+    async def check_registers(self, skip=()):
+        for offset in REGISTERS:
+            if offset in skip:
+                continue
+            value, resp = await self.read_reg(offset)
+            want, want_resp = self.model.read(offset)
+            assert (value, resp) == (want, want_resp), \
+                f"register {offset:#05x}: read {value:#x} resp {resp}, model {want:#x} resp {want_resp}"
+        assert int(self.dut.irq.value) == self.model.irq, "irq level differs from IRQ_STATUS & IRQ_ENABLE"
+
+    # RING
+
+    async def setup_ring(self, base, size, irq_enable=3):
+        await self.write_reg(jb.REG_RING_BASE_LO, base & 0xFFFFFFFF)
+        await self.write_reg(jb.REG_RING_BASE_HI, base >> 32)
+        await self.write_reg(jb.REG_RING_SIZE, size)
+        await self.write_reg(jb.REG_IRQ_ENABLE, irq_enable)
+        await self.write_reg(jb.REG_CTRL, 1)
+
+    def write_descriptors(self, images, raw=None):
+        """Write descriptors into the ring from RING_HEAD on."""
+        index = self.model.head
+        for i, image in enumerate(images):
+            data = raw[i] if raw is not None else image.desc.pack()
+            slot = self.model.slot_address(index)
+            self.poke(slot, data)
+            self.note_regions(image, slot)
+            index = (index + 1) % self.model.slots
+        return index
+
+    def note_regions(self, image, slot):
+        """Remember where a job may read and write, for the address checks."""
+        d = image.desc
+        self.regions["slot"].append((slot, slot + BEAT))
+        self.regions["w"].append((d.w_addr, d.w_addr + d.w_len))
+        for t in range(d.batch):
+            x = d.x_addr + t * d.x_stride
+            y = d.y_addr + t * d.y_stride
+            self.regions["x"].append((x, x + jb.round_up(2 * d.k, BEAT)))
+            self.regions["y"].append((y, y + jb.round_up(2 * d.n, BEAT)))
+
+    def cycle_budget(self, images):
+        total = 20000
+        for image in images:
+            d = image.desc
+            beats = max(d.w_len, len(image.stream)) // BEAT
+            act = 2 * d.batch * -(-2 * d.k // BEAT)
+            total += 4 * (beats + act) + 4 * d.batch * d.n * -(-d.k // st.SLICE_K)
+        return total
+
+    async def wait_irq(self, budget):
+        dut = self.dut
+        if not int(dut.irq.value):
+            timer = ClockCycles(dut.clk, budget)
+            fired = await First(RisingEdge(dut.irq), timer)
+            assert fired is not timer and int(dut.irq.value), f"watchdog: no interrupt within {budget} cycles"
+        if self.wport.window is not None:
+            self.measured = self.wport.close_window()
+        await ClockCycles(dut.clk, 2)
+
+    async def run_jobs(self, images, check=True, raw=None, budget=None):
+        """Submit jobs, wait for the interrupt and check everything against the model."""
+        for image in images:
+            self.place(image)
+        head = self.write_descriptors(images, raw)
+        self.wport.open_window()
+        await self.write_reg(jb.REG_RING_HEAD, head)
+        outcomes = self.model.run(self.model_mem, self.faults)
+        budget = budget or self.cycle_budget(images)
+        await self.wait_irq(budget)
+        await self.settle(budget)
+        self.locate_write_errors(outcomes)
+        if check:
+            await self.check(outcomes, images)
+        return outcomes
+
+    def locate_write_errors(self, outcomes):
+        """Take the burst address of an output write error from the port record.
+
+        Burst lengths are free, so the model knows only the faulted beat. The
+        expected location is the AWADDR of the one burst that covered it.
+        """
+        for outcome in outcomes:
+            if outcome.code != jb.ERR_Y_WRITE:
+                continue
+            hits = [(rid, address, length) for rid, address, length in self.monitor.writes
+                    if any(address <= beat < address + BEAT * (length + 1) for beat in self.faults.write)]
+            assert len(hits) == 1, f"expected one output burst over the faulted beat, saw {len(hits)}"
+            outcome.location = hits[0][1]
+            if self.model.err_job == outcome.index:
+                self.model.err_loc = outcome.location
+            outcome.record = jb.record_bytes(outcome.code, outcome.desc.tag, outcome.location)
+            self.model_mem.write(outcome.slot_addr, outcome.record)
+
+    async def settle(self, budget):
+        """Wait until RING_DONE reaches the model's value, then a little longer."""
+        waited = 0
+        while True:
+            done, _ = await self.read_reg(jb.REG_RING_DONE)
+            if done == self.model.done:
+                break
+            assert waited < budget, f"watchdog: RING_DONE is {done} after {budget} cycles, model {self.model.done}"
+            await ClockCycles(self.dut.clk, 200)
+            waited += 200
+        await ClockCycles(self.dut.clk, 20)
+
+    async def check(self, outcomes, images):
+        self.check_protocol()
+        self.check_memory(outcomes)
+        self.check_reference(outcomes, images)
+        await self.check_registers()
+
+    def check_protocol(self):
+        violations = self.wport.violations + self.monitor.violations
+        for rid, address, length, _ in self.wport.bursts:
+            if not self.inside("w", address, length):
+                violations.append(f"weight AR {address:#x} len {length} outside every stream")
+        for rid, address, length in self.monitor.reads:
+            kind = "slot" if rid == 0 else "x"
+            if not self.inside(kind, address, length):
+                violations.append(f"data AR id {rid} {address:#x} len {length} outside its regions")
+        for rid, address, length in self.monitor.writes:
+            kind = "slot" if rid == 0 else "y"
+            if not self.inside(kind, address, length):
+                violations.append(f"data AW id {rid} {address:#x} len {length} outside its regions")
+        assert not violations, "protocol: " + "; ".join(violations[:5])
+
+    def inside(self, kind, address, length):
+        end = address + BEAT * (length + 1)
+        return any(low <= address and end <= high for low, high in self.regions[kind])
+
+    def loose_bytes(self, outcomes):
+        """Bytes whose final value the specification leaves open."""
+        loose = {}
+        for outcome in outcomes:
+            if outcome.failed_block is not None:
+                d = outcome.desc
+                for address, bits in jb.output_image(d, self.config, outcome.failed_block):
+                    new = bits.to_bytes(2, "little")
+                    for i in range(2):
+                        loose.setdefault(address + i, set()).add(new[i])
+            if not outcome.tag_known:
+                for i in range(4, 8):
+                    loose[outcome.slot_addr + i] = None
+        return loose
+
+    def check_memory(self, outcomes):
+        loose = self.loose_bytes(outcomes)
+        blocks = set(self.mem.segs) | set(self.model_mem.blocks)
+        mismatches = []
+        for base in sorted(blocks):
+            seen = bytes(self.mem.read(base, 4096))
+            want = self.model_mem.read(base, 4096)
+            if seen == want:
+                continue
+            for i in range(4096):
+                if seen[i] == want[i]:
+                    continue
+                allowed = loose.get(base + i, ())
+                if allowed is None or seen[i] in allowed:
+                    continue
+                mismatches.append((base + i, seen[i], want[i]))
+        if mismatches:
+            self.describe_mismatches(mismatches, outcomes)
+        assert not mismatches, f"{len(mismatches)} memory bytes differ from the model, first at {mismatches[0][0]:#x}"
+
+    def describe_mismatches(self, mismatches, outcomes):
+        for address, seen, want in mismatches[:16]:
+            where = "unknown region"
+            for outcome in outcomes:
+                d = outcome.desc
+                if d is None:
+                    continue
+                if outcome.slot_addr <= address < outcome.slot_addr + 64:
+                    where = f"record of job {outcome.index}"
+                for t in range(d.batch):
+                    start = d.y_addr + t * d.y_stride
+                    if start <= address < start + 2 * d.n:
+                        where = f"job {outcome.index} output t={t} n={(address - start) // 2}"
+            self.log.error("byte %#x: seen %#04x, model %#04x (%s)", address, seen, want, where)
+
+    def check_reference(self, outcomes, images):
+        by_index = {}
+        for image in images:
+            by_index.setdefault(image.desc.tag, image)
+        for outcome in outcomes:
+            if outcome.desc is None or not outcome.blocks:
+                continue
+            image = by_index.get(outcome.desc.tag)
+            if image is None:
+                continue
+            weights = image.weights
+            rows = sum(b.rows for b in outcome.blocks)
+            d = outcome.desc
+            y = np.zeros((d.batch, rows), dtype=np.uint16)
+            for t in range(d.batch):
+                raw = self.mem.read((d.y_addr + t * d.y_stride) % 2 ** ADDR_W, 2 * rows)
+                y[t] = np.frombuffer(raw, dtype="<u2")
+            scales = weights.scales if weights.scale_mode == st.SCALE_TENSOR else weights.scales[:rows]
+            sub = st.WeightSet(rows, weights.k, weights.packing, weights.scale_mode, weights.trits[:rows], scales)
+            reference = rf.reference_outputs(sub, [t.q for t in outcome.quant], [float(t.scale) for t in outcome.quant])
+            bad = rf.ulp_violations(y, reference)
+            assert len(bad) == 0, f"job {outcome.index}: {len(bad)} outputs more than one ulp from float64"
+
+    async def clear_irq(self):
+        await self.write_reg(jb.REG_IRQ_STATUS, 3)
+        await ClockCycles(self.dut.clk, 2)
+        assert int(self.dut.irq.value) == self.model.irq

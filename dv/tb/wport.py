@@ -1,0 +1,172 @@
+import collections
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+BEAT = 64
+RESP_OKAY = 0
+RESP_SLVERR = 2
+
+
+class Burst:
+    def __init__(self, rid, address, length, ready_at):
+        self.rid = rid
+        self.address = address
+        self.length = length
+        self.ready_at = ready_at
+        self.sent = 0
+
+
+class WeightPort:
+    """Read-only AXI4 memory on m_axi_w with latency, stalls and reordering.
+
+    Every burst waits latency cycles after its AR. Bursts of one ID return in
+    order, and the beat sent in a cycle is picked at random among IDs whose
+    head burst is ready, so different IDs reorder and interleave. With spread
+    set, ID i waits spread * i extra cycles, which reorders bursts even without
+    random picking. RVALID is withheld on a stall fraction of cycles.
+    """
+
+    def __init__(self, dut, mem, rng, latency=180, stall=0.1, spread=8, shuffle=True, ar_gap=0.0):
+        self.dut = dut
+        self.mem = mem
+        self.rng = rng
+        self.latency = latency
+        self.stall = stall
+        self.spread = spread
+        self.shuffle = shuffle
+        self.ar_gap = ar_gap
+        self.faults = set()
+        self.queues = collections.defaultdict(collections.deque)
+        self.cycle = 0
+        self.current = None
+        self.violations = []
+        self.bursts = []
+        self.beats = 0
+        self.window = None
+        self.last_stalled = False
+        self.last_starved = False
+        self.error_beats = []
+        self._idle()
+        self.task = cocotb.start_soon(self._run())
+
+    def _idle(self):
+        dut = self.dut
+        dut.m_axi_w_arready.value = 0
+        dut.m_axi_w_rvalid.value = 0
+        dut.m_axi_w_rid.value = 0
+        dut.m_axi_w_rdata.value = 0
+        dut.m_axi_w_rresp.value = 0
+        dut.m_axi_w_rlast.value = 0
+
+    def flush(self):
+        """Drop every outstanding burst, as a reset of the memory side does."""
+        self.queues.clear()
+        self.current = None
+
+    def open_window(self):
+        """Start counting port cycles for a measurement."""
+        self.window = {"cycles": 0, "beats": 0, "stalls": 0, "starved": 0, "pending_starved": 0, "first": None}
+
+    def close_window(self):
+        window, self.window = self.window, None
+        del window["pending_starved"]
+        return window
+
+    def _count(self, transferred, stalled, starved):
+        w = self.window
+        if w is None:
+            return
+        w["cycles"] += 1
+        if transferred:
+            w["beats"] += 1
+            if w["first"] is None:
+                w["first"] = w["cycles"]
+            # idle cycles count as engine-caused only between two beats
+            w["starved"] += w["pending_starved"]
+            w["pending_starved"] = 0
+        elif stalled:
+            w["stalls"] += 1
+        elif starved and w["first"] is not None:
+            w["pending_starved"] += 1
+
+    def outstanding(self):
+        return sum(len(q) for q in self.queues.values())
+
+    def _check_ar(self, address, length, size, burst):
+        first = address
+        last = address + BEAT * (length + 1) - 1
+        if size != 6 or burst != 1:
+            self.violations.append(f"AR {address:#x}: size {size} burst {burst}")
+        if address % BEAT:
+            self.violations.append(f"AR {address:#x}: not beat aligned")
+        if first >> 10 != last >> 10:
+            self.violations.append(f"AR {address:#x} len {length}: crosses a 1 KiB boundary")
+
+    def _pick(self):
+        ready = [rid for rid, q in self.queues.items() if q and q[0].ready_at <= self.cycle]
+        if not ready:
+            return None
+        if self.shuffle:
+            return ready[int(self.rng.integers(0, len(ready)))]
+        return min(ready, key=lambda rid: self.queues[rid][0].ready_at)
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            if not int(dut.rst_n.value):
+                self.flush()
+                self._idle()
+                continue
+
+            # SAMPLE
+            if int(dut.m_axi_w_arvalid.value) and int(dut.m_axi_w_arready.value):
+                rid = int(dut.m_axi_w_arid.value)
+                address = int(dut.m_axi_w_araddr.value)
+                length = int(dut.m_axi_w_arlen.value)
+                self._check_ar(address, length, int(dut.m_axi_w_arsize.value), int(dut.m_axi_w_arburst.value))
+                delay = self.latency + self.spread * rid
+                self.queues[rid].append(Burst(rid, address, length, self.cycle + delay))
+                self.bursts.append((rid, address, length, self.cycle))
+
+            rready = int(dut.m_axi_w_rready.value)
+            if self.outstanding() and not rready:
+                self.violations.append(f"cycle {self.cycle}: RREADY low with reads outstanding")
+            transferred = self.current is not None and int(dut.m_axi_w_rvalid.value) and rready
+            if transferred:
+                burst = self.current
+                burst.sent += 1
+                self.beats += 1
+                if burst.sent > burst.length:
+                    self.queues[burst.rid].popleft()
+                self.current = None
+            self._count(transferred, self.last_stalled, self.last_starved)
+
+            # DRIVE
+            dut.m_axi_w_arready.value = int(self.rng.random() >= self.ar_gap)
+            self.last_stalled = False
+            self.last_starved = False
+            if self.current is None:
+                if self.rng.random() < self.stall:
+                    self.last_stalled = True
+                else:
+                    rid = self._pick()
+                    if rid is None:
+                        self.last_starved = True
+                    else:
+                        self.current = self.queues[rid][0]
+            if self.current is None:
+                dut.m_axi_w_rvalid.value = 0
+                continue
+            burst = self.current
+            address = burst.address + BEAT * burst.sent
+            resp = RESP_SLVERR if address in self.faults else RESP_OKAY
+            if resp != RESP_OKAY and (not self.error_beats or self.error_beats[-1][0] != address):
+                self.error_beats.append((address, self.outstanding()))
+            dut.m_axi_w_rid.value = burst.rid
+            dut.m_axi_w_rdata.value = int.from_bytes(self.mem.read(address, BEAT), "little")
+            dut.m_axi_w_rresp.value = resp
+            dut.m_axi_w_rlast.value = int(burst.sent == burst.length)
+            dut.m_axi_w_rvalid.value = 1
