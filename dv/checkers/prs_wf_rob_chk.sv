@@ -1,0 +1,82 @@
+// Bound checker of the weight fetch reorder buffer.
+module prs_wf_rob_chk #(
+    parameter integer SLOTS       = 16,
+    parameter integer BURST_BEATS = 16,
+    parameter integer SLOT_W      = 4,
+    parameter integer BEAT_W      = 4
+) (
+    input wire                         clk,
+    input wire                         rst_n,
+    input wire                         flush,
+    input wire                         alloc,
+    input wire [           SLOT_W-1:0] alloc_slot,
+    input wire [            SLOTS-1:0] slot_busy,
+    input wire [            SLOTS-1:0] slot_pend,
+    input wire [SLOTS*BURST_BEATS-1:0] beat_ready,
+    input wire                         r_valid_s1,
+    input wire [           SLOT_W-1:0] r_slot_s1,
+    input wire [           BEAT_W-1:0] r_beat_s1,
+    input wire                         drain_go,
+    input wire                         drain_room,
+    input wire [    SLOT_W+BEAT_W-1:0] drain_entry,
+    input wire [                  1:0] bank_write,
+    input wire [                  1:0] skid_push,
+    input wire [                  1:0] skid_in_ready
+);
+
+  localparam integer ENTRY_W = SLOT_W + BEAT_W;
+
+  // SLOT OWNERSHIP
+  a_alloc_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !slot_busy[alloc_slot]);
+
+  a_pend_implies_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (slot_pend & ~slot_busy) == {SLOTS{1'b0}});
+
+  a_r_into_pending_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_valid_s1 |-> slot_busy[r_slot_s1] && slot_pend[r_slot_s1]
+      && !beat_ready[{r_slot_s1, r_beat_s1}]);
+
+  a_ready_implies_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_go |-> slot_busy[drain_entry[ENTRY_W-1:BEAT_W]] && beat_ready[drain_entry]);
+
+  // SINGLE-PORT BANKS
+  a_skid_never_refuses :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((skid_push[0] && !skid_in_ready[0]) || (skid_push[1] && !skid_in_ready[1])) == 1'b0);
+
+  a_no_read_on_written_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_go |-> !bank_write[drain_entry[0]]);
+
+  // OUTPUT CREDIT
+  a_drain_needs_room :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_go |-> drain_room);
+
+endmodule
+
+bind prs_wf_rob prs_wf_rob_chk #(
+    .SLOTS      (SLOTS),
+    .BURST_BEATS(BURST_BEATS),
+    .SLOT_W     (SLOT_W),
+    .BEAT_W     (BEAT_W)
+) u_prs_wf_rob_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .flush        (prs_wf_flush),
+    .alloc        (prs_wf_alloc),
+    .alloc_slot   (prs_wf_alloc_slot),
+    .slot_busy    (prs_wf_slot_busy),
+    .slot_pend    (prs_wf_slot_pend),
+    .beat_ready   (prs_wf_beat_ready),
+    .r_valid_s1   (prs_wf_r_valid_s1),
+    .r_slot_s1    (prs_wf_r_slot_s1),
+    .r_beat_s1    (prs_wf_r_beat_s1),
+    .drain_go     (prs_wf_drain_go),
+    .drain_room   (prs_wf_drain_room),
+    .drain_entry  (prs_wf_drain_entry),
+    .bank_write   (prs_wf_bank_write),
+    .skid_push    ({g_bank[1].push, g_bank[0].push}),
+    .skid_in_ready({g_bank[1].skid_in_ready, g_bank[0].skid_in_ready})
+);

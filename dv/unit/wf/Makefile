@@ -1,0 +1,21 @@
+SIM             ?= verilator
+TOPLEVEL_LANG   ?= verilog
+REPO            := $(abspath ../../..)
+TOPLEVEL        := prs_wf
+COCOTB_TEST_MODULES := test_wf
+SEED            ?= 1
+SIM_BUILD       ?= $(REPO)/build/wf/sim_build
+
+VERILOG_SOURCES := $(REPO)/rtl/common/prs_fifo.v \
+                   $(REPO)/rtl/common/prs_ram_sp.v \
+                   $(addprefix $(REPO)/,$(shell cat $(REPO)/rtl/wf/files.f)) \
+                   $(REPO)/dv/checkers/prs_fifo_chk.sv \
+                   $(addprefix $(REPO)/,$(shell cat $(REPO)/dv/checkers/wf.f))
+
+# Checker arithmetic mixes widths freely, so width warnings are not fatal here.
+EXTRA_ARGS      += +incdir+$(REPO)/rtl/include --assert --x-assign unique --x-initial unique \
+                   -Wno-fatal -Wno-WIDTH -Wno-UNUSEDPARAM
+PLUSARGS        += +verilator+rand+reset+2 +verilator+seed+$(SEED)
+export RANDOM_SEED := $(SEED)
+
+include $(shell cocotb-config --makefiles)/Makefile.sim

@@ -1,0 +1,7 @@
+BUILD ?= ../../build/wf/formal
+
+all: bmc
+
+bmc bmc_no_flush prove:
+	mkdir -p $(BUILD)
+	TMPDIR=/tmp sby -f -d $(BUILD)/$@ prs_wf.sby $@
