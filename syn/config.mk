@@ -1,23 +1,33 @@
-# OpenROAD flow configuration for ASAP7. LANES selects the array width.
+# DESIGN
+# UNIT names one unit top (tbl for prs_tbl) to synthesize in place of prs_top.
 export PLATFORM        = asap7
-export DESIGN_NAME     = prs_top
 LANES                 ?= 96
 BUILD_R               ?= 0
-export DESIGN_NICKNAME = prs_top_l$(LANES)_r$(BUILD_R)
+UNIT                  ?= top
+export DESIGN_NAME     = prs_$(UNIT)
+export DESIGN_NICKNAME = prs_$(UNIT)_l$(LANES)_r$(BUILD_R)
 
+# SOURCES
 PRS_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+ifeq ($(UNIT),top)
 PRS_UNITS := common seq wf dec act tbl lut dq top
+else
+PRS_UNITS := common $(UNIT)
+endif
 export VERILOG_FILES = $(foreach unit,$(PRS_UNITS),$(addprefix $(PRS_ROOT)/,$(shell cat $(PRS_ROOT)/rtl/$(unit)/files.f)))
 export VERILOG_INCLUDE_DIRS = $(PRS_ROOT)/rtl/include
 export VERILOG_DEFINES = -DPRS_ASAP7
+# Units without one of these parameters ignore it.
 export VERILOG_TOP_PARAMS = LANES $(LANES) BUILD_R $(BUILD_R)
 export SDC_FILE = $(PRS_ROOT)/syn/constraint.sdc
 
+# SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE :=
 
+# MACROS AND CORNERS
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
 export CORNER = WC
@@ -26,6 +36,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 
+# FLOORPLAN
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2

@@ -1,7 +1,10 @@
-# Reads the whole design and fails on a latch, a combinational loop, or an
-# undriven or multiply driven net.
+# READ
 yosys read_slang -f rtl/prs_top.f --top prs_top -G BUILD_R=$::env(BUILD_R) -G LANES=$::env(LANES)
 yosys hierarchy -check -top prs_top
+
+# CHECKS
+# The layout flow only warns on a latch or a combinational loop, so both fail
+# here, with undriven and multiply driven nets.
 yosys proc
 yosys flatten
 yosys opt_clean

@@ -6,6 +6,7 @@ and a wall-clock time-out counts as a survivor.
 """
 
 import argparse
+import concurrent.futures
 import csv
 import shutil
 import subprocess
@@ -71,6 +72,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", nargs="*", help="run only these units' rows")
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
     rows = list(csv.DictReader(TABLE.open(), delimiter="\t"))
     if args.units:
@@ -78,14 +80,15 @@ def main():
     if not rows:
         print("no mutant rows selected")
         return 1
+    def outcome(row):
+        return run(row, args.timeout) if row["test"] else "no catching test named"
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        outcomes = list(pool.map(outcome, rows))
     bad = 0
-    for row in rows:
-        if not row["test"]:
-            outcome = "no catching test named"
-        else:
-            outcome = run(row, args.timeout)
-        print(f"{row['id']} {row['unit']:4} {row['kind']:8} {outcome}")
-        if outcome != "killed":
+    for row, result in zip(rows, outcomes):
+        print(f"{row['id']} {row['unit']:4} {row['kind']:8} {result}")
+        if result != "killed":
             bad += 1
     print(f"{len(rows) - bad} of {len(rows)} killed")
     return 1 if bad else 0
