@@ -233,3 +233,61 @@ pass:
   cycle after that lane row entered, so the next tile cannot be written under
   the read.
 
+
+Quarter passes (LANES = 24)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With 24 lanes the stream, the lane rows, the tile commands and the tile buffer
+are as above. The array makes four passes over each tile for each token, one
+per quarter q (0 to 3), in the order tile, token, quarter. Quarter q looks up
+lanes 24q to 24q+23 of every lane row, and each quarter pass has its own table
+of 24 groups. The design is the same RTL with ``LANES`` as a parameter.
+
+Tables:
+
+- Lane g of the table of quarter q holds group 24q + g of the slice, built
+  from elements k0 + 4 * (24q + g) upward. The builder writes lanes 0 to 23 and
+  never sets ``rep``.
+- In a packed tile lane L of the lane row carries group L mod 32 of its row,
+  so lane g of quarter q holds group (24q + g) mod 32. A quarter therefore
+  means the same 24 lane positions in both kinds of tile, and the packed table
+  is the 32-group table rotated by 24q mod 32. The builder reads it as the slice's
+  32-byte chunks (3q + c) mod 4 for c = 0 to 2.
+- Every quarter pass is a pass of the bank protocol. The builder pulses
+  ``prs_tbl_tdone`` once per quarter table and the array pulses
+  ``prs_lut_trel`` once per quarter pass, so a tile takes 4 * B tables.
+
+Spans:
+
+- Quarter q uses three segments of eight lanes, and segment s belongs to lane
+  third (3q + s) / 4. Lane third 0 is therefore quarter 0 and the first
+  segment of quarter 1, and every third spans one and a third quarters.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Quarter
+       - Thirds of segments 0, 1, 2
+     * - 0
+       - 0, 0, 0
+     * - 1
+       - 0, 1, 1
+     * - 2
+       - 1, 1, 2
+     * - 3
+       - 2, 2, 2
+
+- Per row and per tensor, each quarter adds its part to the row accumulator in
+  the same way a slice does. A row span starts in quarter 0 of the row block's
+  first slice and closes in quarter 3 of its last slice.
+- Per row and group, the three thirds of lane row m are carried in
+  accumulator rows 3m to 3m+2 (words 0 to 95 of the accumulator RAM, addressed
+  without the token, because one token is in flight at a time). They start in
+  quarter 0 and are read out in quarter 3.
+- Bundles are sent only in quarter 3, so dequantize sees the same bundles in
+  the same order as with 96 lanes. Credits are spent only in quarter 3, and
+  ``end`` is set on the last lane row of quarter 3.
+
+Tile buffer: a tile is read 4 * B times. The first quarter pass of token 0
+follows the writer as before, and the half is released by the last lane row of
+quarter 3 of the last token.

@@ -1,8 +1,9 @@
 // Bound checker of the array control.
 module prs_lut_ctrl_chk #(
-    parameter integer CREDITS = 16,
-    parameter integer ROW_W   = 8,
-    parameter integer CNT_W   = 9
+    parameter integer CREDITS  = 16,
+    parameter integer QUARTERS = 1,
+    parameter integer ROW_W    = 8,
+    parameter integer CNT_W    = 9
 ) (
     input wire             clk,
     input wire             rst_n,
@@ -22,6 +23,7 @@ module prs_lut_ctrl_chk #(
     input wire             accept_half,
     input wire             write_half,
     input wire [ROW_W-1:0] read_row,
+    input wire [      1:0] read_quarter,
     input wire [CNT_W-1:0] wrote_read_half,
     input wire [      4:0] credits,
     input wire [      1:0] tables_ready,
@@ -31,6 +33,7 @@ module prs_lut_ctrl_chk #(
 );
 
   localparam [4:0] CREDIT_MAX = CREDITS[4:0];
+  localparam [1:0] LAST_QUARTER = 2'(QUARTERS - 1);
 
   // TILE HALF OWNERSHIP
   a_accept_into_free :
@@ -62,6 +65,20 @@ module prs_lut_ctrl_chk #(
 
   a_credit_spent_held :
   assert property (@(posedge clk) disable iff (!rst_n) take_credit |-> (credits != 0));
+
+  // QUARTERS
+  // Bundles leave only in the last quarter pass of a token, so dequantize
+  // sees the same bundles at every LANES value.
+  a_quarter_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) read_quarter <= LAST_QUARTER);
+
+  a_emit_last_quarter :
+  assert property (@(posedge clk) disable iff (!rst_n) take_credit |-> read_quarter == LAST_QUARTER);
+
+  a_quarter_at_row_zero :
+  assert property (@(posedge clk) disable iff (!rst_n || prs_seq_flush) $changed(
+      read_quarter
+  ) |-> (read_row == '0));
 
   // TABLES
   // Passes that hold a bank: started and not yet released.
@@ -105,8 +122,9 @@ module prs_lut_ctrl_chk #(
 endmodule
 
 bind prs_lut_ctrl prs_lut_ctrl_chk #(
-    .CREDITS(CREDITS),
-    .ROW_W  (ROW_W)
+    .CREDITS (CREDITS),
+    .QUARTERS(QUARTERS),
+    .ROW_W   (ROW_W)
 ) u_prs_lut_ctrl_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -126,6 +144,7 @@ bind prs_lut_ctrl prs_lut_ctrl_chk #(
     .accept_half         (accept_half),
     .write_half          (write_half),
     .read_row            (read_row),
+    .read_quarter        (read_quarter),
     .wrote_read_half     (half_wrote[read_half]),
     .credits             (credits),
     .tables_ready        (tables_ready),

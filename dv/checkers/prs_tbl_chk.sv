@@ -1,5 +1,6 @@
 // Bound checker of the table builder.
 module prs_tbl_chk #(
+    parameter integer LANES    = 96,
     parameter integer JI_W     = 309,
     parameter integer TC_W     = 102,
     parameter integer JI_BATCH = 0,
@@ -41,7 +42,8 @@ module prs_tbl_chk #(
 
   localparam logic signed [VAL_W-1:0] MAX_ENTRY = 4 * 127;
   localparam logic [6:0] LAST_LANE_PACKED = 7'd31;
-  localparam logic [6:0] LAST_LANE_UNPACKED = 7'd95;
+  localparam logic [6:0] LAST_LANE_UNPACKED = 7'(LANES - 1);
+  localparam bit QUARTERED = (LANES != 96);
 
   function automatic bit entries_in_range(input logic [DATA_W-1:0] data);
     logic signed [VAL_W-1:0] value;
@@ -140,6 +142,11 @@ module prs_tbl_chk #(
       prs_tbl_tw_valid |-> prs_tbl_tdone ==
           (prs_tbl_tw_lane == (prs_tbl_tw_rep ? LAST_LANE_PACKED : LAST_LANE_UNPACKED)));
 
+  // A quarter table holds one group per lane, so it is never replicated.
+  a_quarter_no_rep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (QUARTERED && prs_tbl_tw_valid) |-> !prs_tbl_tw_rep);
+
   a_tdone_with_write :
   assert property (@(posedge clk) disable iff (!rst_n) prs_tbl_tdone |-> prs_tbl_tw_valid);
 
@@ -217,6 +224,7 @@ module prs_tbl_chk #(
 endmodule
 
 bind prs_tbl prs_tbl_chk #(
+    .LANES   (LANES),
     .JI_W    (PRS_JI_W),
     .TC_W    (PRS_TC_W),
     .JI_BATCH(PRS_JI_BATCH),

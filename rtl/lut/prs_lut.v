@@ -42,6 +42,8 @@ module prs_lut #(
   localparam integer INDEX_W = 6;
   localparam integer ROW_W = 8;
   localparam integer ACC_ADDR_W = 8;
+  localparam integer QUARTERS = PRS_SLICE_GROUPS / LANES;  // passes per tile and token
+  localparam integer USED_W = LANES * PRS_GROUP_W;  // lane row bits of one pass
 
   input wire clk;
   input wire rst_n;
@@ -78,11 +80,11 @@ module prs_lut #(
   input wire prs_seq_flush;
 
   // LAYOUT CHECK
-  // Only the 96-lane array is built. The undefined module stops elaboration
-  // for LANES = 24 instead of producing a wrong netlist.
+  // Lane thirds and quarter tables are laid out for 96 and 24 lanes only. The
+  // undefined module stops elaboration for any other value.
   generate
-    if (LANES != PRS_SLICE_GROUPS) begin : g_lanes_check
-      prs_lut_lanes_24_not_supported u_lanes_check ();
+    if ((LANES != PRS_SLICE_GROUPS) && (LANES * 4 != PRS_SLICE_GROUPS)) begin : g_lanes_check
+      prs_lut_lanes_unsupported u_lanes_check ();
     end
   endgenerate
 
@@ -96,6 +98,7 @@ module prs_lut #(
   wire                  prs_lut_rd_valid_s1;
   wire                  prs_lut_rd_half_s1;
   wire [     ROW_W-1:0] prs_lut_rd_row_s1;
+  wire [           1:0] prs_lut_quarter_s2;
   wire                  prs_lut_bank_s3;
   wire                  prs_lut_valid_s5;
   wire                  prs_lut_emit_s5;
@@ -103,10 +106,12 @@ module prs_lut #(
   wire [           2:0] prs_lut_mask_s5;
   wire                  prs_lut_group_s5;
   wire                  prs_lut_packed_s5;
-  wire                  prs_lut_rb_first_s5;
+  wire                  prs_lut_start_s5;
+  wire [           1:0] prs_lut_quarter_s5;
   wire [           2:0] prs_lut_token_s5;
   wire [           7:0] prs_lut_rb_s5;
   wire [     ROW_W-1:0] prs_lut_r0_s5;
+  wire [           2:0] prs_lut_lane0_s5;
   wire [           1:0] prs_lut_nrows_s5;
   wire                  prs_lut_new_a_s5;
   wire                  prs_lut_straddle_s5;
@@ -118,6 +123,7 @@ module prs_lut #(
 
   prs_lut_ctrl #(
       .TC_W      (PRS_TC_W),
+      .QUARTERS  (QUARTERS),
       .CREDITS   (PRS_DQ_CREDITS),
       .ROW_W     (ROW_W),
       .ACC_ADDR_W(ACC_ADDR_W)
@@ -139,6 +145,7 @@ module prs_lut #(
       .prs_lut_rd_valid_s1 (prs_lut_rd_valid_s1),
       .prs_lut_rd_half_s1  (prs_lut_rd_half_s1),
       .prs_lut_rd_row_s1   (prs_lut_rd_row_s1),
+      .prs_lut_quarter_s2  (prs_lut_quarter_s2),
       .prs_tbl_tdone       (prs_tbl_tdone),
       .prs_lut_trel        (prs_lut_trel),
       .prs_lut_bank_s3     (prs_lut_bank_s3),
@@ -149,10 +156,12 @@ module prs_lut #(
       .prs_lut_mask_s5     (prs_lut_mask_s5),
       .prs_lut_group_s5    (prs_lut_group_s5),
       .prs_lut_packed_s5   (prs_lut_packed_s5),
-      .prs_lut_rb_first_s5 (prs_lut_rb_first_s5),
+      .prs_lut_start_s5    (prs_lut_start_s5),
+      .prs_lut_quarter_s5  (prs_lut_quarter_s5),
       .prs_lut_token_s5    (prs_lut_token_s5),
       .prs_lut_rb_s5       (prs_lut_rb_s5),
       .prs_lut_r0_s5       (prs_lut_r0_s5),
+      .prs_lut_lane0_s5    (prs_lut_lane0_s5),
       .prs_lut_nrows_s5    (prs_lut_nrows_s5),
       .prs_lut_new_a_s5    (prs_lut_new_a_s5),
       .prs_lut_straddle_s5 (prs_lut_straddle_s5),
@@ -186,6 +195,20 @@ module prs_lut #(
       .prs_lut_rd_data_s2  (prs_lut_lrow_s2)
   );
 
+  // QUARTER SELECT
+  wire [USED_W-1:0] prs_lut_used_s2;
+
+  generate
+    if (QUARTERS == 1) begin : g_whole
+      assign prs_lut_used_s2 = prs_lut_lrow_s2;
+      /* verilator lint_off UNUSEDSIGNAL */  // one pass uses every lane
+      wire unused_quarter = |prs_lut_quarter_s2;
+      /* verilator lint_on UNUSEDSIGNAL */
+    end else begin : g_quarter
+      assign prs_lut_used_s2 = prs_lut_lrow_s2[prs_lut_quarter_s2*USED_W+:USED_W];
+    end
+  endgenerate
+
   // GROUP DECODE
   wire [LANES*INDEX_W-1:0] prs_lut_index_s3;
   wire [        LANES-1:0] prs_lut_neg_s3;
@@ -195,7 +218,7 @@ module prs_lut #(
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       prs_lut_lane u_lane (
           .clk             (clk),
-          .prs_lut_group_s2(prs_lut_lrow_s2[lane*PRS_GROUP_W+:PRS_GROUP_W]),
+          .prs_lut_group_s2(prs_lut_used_s2[lane*PRS_GROUP_W+:PRS_GROUP_W]),
           .prs_lut_index_s3(prs_lut_index_s3[lane*INDEX_W+:INDEX_W]),
           .prs_lut_neg_s3  (prs_lut_neg_s3[lane])
       );
@@ -206,11 +229,12 @@ module prs_lut #(
   wire [LANES*PRS_TBL_VAL_W-1:0] prs_lut_lookup_s4;
 
   prs_lut_tables #(
-      .LANES  (LANES),
-      .LANE_W (LANE_W),
-      .VAL_W  (PRS_TBL_VAL_W),
-      .DATA_W (PRS_TBL_DATA_W),
-      .INDEX_W(INDEX_W)
+      .LANES    (LANES),
+      .REPLICATE((QUARTERS == 1) ? 1 : 0),
+      .LANE_W   (LANE_W),
+      .VAL_W    (PRS_TBL_VAL_W),
+      .DATA_W   (PRS_TBL_DATA_W),
+      .INDEX_W  (INDEX_W)
   ) u_tables (
       .clk              (clk),
       .prs_tbl_tw_valid (prs_tbl_tw_valid),
@@ -247,6 +271,7 @@ module prs_lut #(
   // ACCUMULATE AND SPANS
   prs_lut_acc #(
       .ACC_W     (ACC_W),
+      .QUARTERS  (QUARTERS),
       .FRAC_W    (FRAC_W),
       .THIRD_W   (PRS_THIRD_SUM_W),
       .ROW_W     (ROW_W),
@@ -261,10 +286,12 @@ module prs_lut #(
       .prs_lut_mask_s5    (prs_lut_mask_s5),
       .prs_lut_group_s5   (prs_lut_group_s5),
       .prs_lut_packed_s5  (prs_lut_packed_s5),
-      .prs_lut_rb_first_s5(prs_lut_rb_first_s5),
+      .prs_lut_start_s5   (prs_lut_start_s5),
+      .prs_lut_quarter_s5 (prs_lut_quarter_s5),
       .prs_lut_token_s5   (prs_lut_token_s5),
       .prs_lut_rb_s5      (prs_lut_rb_s5),
       .prs_lut_r0_s5      (prs_lut_r0_s5),
+      .prs_lut_lane0_s5   (prs_lut_lane0_s5),
       .prs_lut_nrows_s5   (prs_lut_nrows_s5),
       .prs_lut_new_a_s5   (prs_lut_new_a_s5),
       .prs_lut_straddle_s5(prs_lut_straddle_s5),

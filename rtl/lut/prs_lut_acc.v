@@ -1,6 +1,7 @@
 // Span accumulate: slice sums, row accumulators and span bundles.
 module prs_lut_acc #(
     parameter integer ACC_W      = 32,
+    parameter integer QUARTERS   = 1,   // passes per tile and token
     parameter integer FRAC_W     = 0,   // fraction bits of the accumulators
     parameter integer THIRD_W    = 15,
     parameter integer ROW_W      = 8,
@@ -16,10 +17,12 @@ module prs_lut_acc #(
     input  wire [           2:0] prs_lut_mask_s5,
     input  wire                  prs_lut_group_s5,
     input  wire                  prs_lut_packed_s5,
-    input  wire                  prs_lut_rb_first_s5,
+    input  wire                  prs_lut_start_s5,
+    input  wire [           1:0] prs_lut_quarter_s5,
     input  wire [           2:0] prs_lut_token_s5,
     input  wire [           7:0] prs_lut_rb_s5,
     input  wire [     ROW_W-1:0] prs_lut_r0_s5,
+    input  wire [           2:0] prs_lut_lane0_s5,
     input  wire [           1:0] prs_lut_nrows_s5,
     input  wire                  prs_lut_new_a_s5,
     input  wire                  prs_lut_straddle_s5,
@@ -28,7 +31,7 @@ module prs_lut_acc #(
     input  wire                  prs_lut_read_s5,
     input  wire [ACC_ADDR_W-1:0] prs_lut_addr_a_s5,
     input  wire [ACC_ADDR_W-1:0] prs_lut_addr_b_s5,
-    // third sums at s6
+    // segment sums at s6, one per lane third of the lanes in use
     input  wire [ 3*THIRD_W-1:0] prs_lut_third_s6,
     // spans
     output reg                   prs_lut_sp_valid,
@@ -42,6 +45,7 @@ module prs_lut_acc #(
   localparam integer ROWS_PER_WORD = 8;
   localparam integer WORD_W = ROWS_PER_WORD * ACC_W;
   localparam integer SLICE_W = THIRD_W + 2;  // three thirds of one row
+  localparam QUARTERED = (QUARTERS > 1);
 
   // S6 CONTROL
   reg                  valid_s6;
@@ -50,10 +54,12 @@ module prs_lut_acc #(
   reg [           2:0] mask_s6;
   reg                  group_s6;
   reg                  packed_s6;
-  reg                  rb_first_s6;
+  reg                  start_s6;
+  reg [           1:0] quarter_s6;
   reg [           2:0] token_s6;
   reg [           7:0] rb_s6;
   reg [     ROW_W-1:0] r0_s6;
+  reg [           2:0] lane0_s6;
   reg [           1:0] nrows_s6;
   reg                  new_a_s6;
   reg                  straddle_s6;
@@ -79,10 +85,12 @@ module prs_lut_acc #(
     mask_s6     <= prs_lut_mask_s5;
     group_s6    <= prs_lut_group_s5;
     packed_s6   <= prs_lut_packed_s5;
-    rb_first_s6 <= prs_lut_rb_first_s5;
+    start_s6    <= prs_lut_start_s5;
+    quarter_s6  <= prs_lut_quarter_s5;
     token_s6    <= prs_lut_token_s5;
     rb_s6       <= prs_lut_rb_s5;
     r0_s6       <= prs_lut_r0_s5;
+    lane0_s6    <= prs_lut_lane0_s5;
     nrows_s6    <= prs_lut_nrows_s5;
     new_a_s6    <= prs_lut_new_a_s5;
     straddle_s6 <= prs_lut_straddle_s5;
@@ -127,12 +135,51 @@ module prs_lut_acc #(
       .rdata(ram_rdata)
   );
 
-  // SLICE SUMS
-  wire signed [THIRD_W-1:0] third_0 = prs_lut_third_s6[0*THIRD_W+:THIRD_W];
-  wire signed [THIRD_W-1:0] third_1 = prs_lut_third_s6[1*THIRD_W+:THIRD_W];
-  wire signed [THIRD_W-1:0] third_2 = prs_lut_third_s6[2*THIRD_W+:THIRD_W];
-  wire signed [SLICE_W-1:0] row_sum = {{2{third_0[THIRD_W-1]}}, third_0}
-      + {{2{third_1[THIRD_W-1]}}, third_1} + {{2{third_2[THIRD_W-1]}}, third_2};
+  // LANE THIRDS
+  // With quarters, lanes 24q to 24q + 23 are in use, in three segments of
+  // eight. Segment s is lanes 8(3q + s) upward and belongs to lane third
+  // (3q + s) / 4. Without quarters segment s is lane third s.
+  wire [3*SLICE_W-1:0] segment;
+  wire [          5:0] segment_third;
+
+  genvar seg;
+  generate
+    for (seg = 0; seg < 3; seg = seg + 1) begin : g_segment
+      wire [THIRD_W-1:0] sum = prs_lut_third_s6[seg*THIRD_W+:THIRD_W];
+      assign segment[seg*SLICE_W+:SLICE_W] = {{2{sum[THIRD_W-1]}}, sum};
+      if (QUARTERED) begin : g_quarter
+        localparam [3:0] SEG = seg;
+        /* verilator lint_off UNUSEDSIGNAL */  // the low bits are the segment within its third
+        wire [3:0] octet = {1'b0, quarter_s6, 1'b0} + {2'b00, quarter_s6} + SEG;
+        /* verilator lint_on UNUSEDSIGNAL */
+        assign segment_third[seg*2+:2] = octet[3:2];
+      end else begin : g_whole
+        localparam [1:0] SEG = seg;
+        assign segment_third[seg*2+:2] = SEG;
+        /* verilator lint_off UNUSEDSIGNAL */  // one pass uses every lane
+        wire unused_quarter = |quarter_s6;
+        /* verilator lint_on UNUSEDSIGNAL */
+      end
+    end
+  endgenerate
+
+  wire [SLICE_W-1:0] row_sum = segment[0*SLICE_W+:SLICE_W] + segment[1*SLICE_W+:SLICE_W]
+      + segment[2*SLICE_W+:SLICE_W];
+  wire [3*SLICE_W-1:0] third_sum;
+
+  genvar third;
+  generate
+    for (third = 0; third < 3; third = third + 1) begin : g_third
+      localparam [1:0] THIRD = third;
+      wire [SLICE_W-1:0] term_0 = (segment_third[1:0] == THIRD) ? segment[0*SLICE_W+:SLICE_W]
+                                                               : {SLICE_W{1'b0}};
+      wire [SLICE_W-1:0] term_1 = (segment_third[3:2] == THIRD) ? segment[1*SLICE_W+:SLICE_W]
+                                                               : {SLICE_W{1'b0}};
+      wire [SLICE_W-1:0] term_2 = (segment_third[5:4] == THIRD) ? segment[2*SLICE_W+:SLICE_W]
+                                                               : {SLICE_W{1'b0}};
+      assign third_sum[third*SLICE_W+:SLICE_W] = term_0 + term_1 + term_2;
+    end
+  endgenerate
 
   reg [SLICE_W-1:0] part_s7[0:2];
   reg [WORD_W-1:0] read_word_s7;
@@ -143,10 +190,11 @@ module prs_lut_acc #(
   reg end_s7;
   reg [2:0] mask_s7;
   reg group_s7;
-  reg rb_first_s7;
+  reg start_s7;
   reg [2:0] token_s7;
   reg [7:0] rb_s7;
   reg [ROW_W-1:0] r0_s7;
+  reg [2:0] lane0_s7;
   reg [1:0] nrows_s7;
   reg new_a_s7;
   reg straddle_s7;
@@ -166,9 +214,9 @@ module prs_lut_acc #(
   end
 
   always @(posedge clk) begin
-    part_s7[0] <= (packed_s6 || group_s6) ? {{2{third_0[THIRD_W-1]}}, third_0} : row_sum;
-    part_s7[1] <= {{2{third_1[THIRD_W-1]}}, third_1};
-    part_s7[2] <= {{2{third_2[THIRD_W-1]}}, third_2};
+    part_s7[0] <= (packed_s6 || group_s6) ? third_sum[0*SLICE_W+:SLICE_W] : row_sum;
+    part_s7[1] <= third_sum[1*SLICE_W+:SLICE_W];
+    part_s7[2] <= third_sum[2*SLICE_W+:SLICE_W];
     if (read_s6) begin
       read_word_s7 <= ram_rdata;
     end
@@ -176,10 +224,11 @@ module prs_lut_acc #(
     end_s7      <= end_s6;
     mask_s7     <= mask_s6;
     group_s7    <= group_s6;
-    rb_first_s7 <= rb_first_s6;
+    start_s7    <= start_s6;
     token_s7    <= token_s6;
     rb_s7       <= rb_s6;
     r0_s7       <= r0_s6;
+    lane0_s7    <= lane0_s6;
     nrows_s7    <= nrows_s6;
     new_a_s7    <= new_a_s6;
     straddle_s7 <= straddle_s6;
@@ -191,12 +240,13 @@ module prs_lut_acc #(
 
   // ROW ACCUMULATE
   // The window holds the lane row's first word and the next one. A word the
-  // lane row did not start is still in the current-word register.
+  // lane row did not start is still in the current-word register. Group
+  // spans pass straight through unless quarters carry them.
   reg [WORD_W-1:0] current_word;
-  wire [WORD_W-1:0] fresh_word = rb_first_s7 ? {WORD_W{1'b0}} : read_word_s7;
+  wire direct_s7 = group_s7 && !QUARTERED;
+  wire [WORD_W-1:0] fresh_word = start_s7 ? {WORD_W{1'b0}} : read_word_s7;
   wire [WORD_W-1:0] base_a = new_a_s7 ? fresh_word : current_word;
   wire [2*WORD_W-1:0] window = {fresh_word, base_a};
-  wire [2:0] lane0_s7 = r0_s7[2:0];
   wire [2*WORD_W-1:0] window_sum;
 
   genvar lane;
@@ -216,7 +266,7 @@ module prs_lut_acc #(
   endgenerate
 
   always @(posedge clk) begin
-    if (valid_s7 && !group_s7) begin
+    if (valid_s7 && !direct_s7) begin
       current_word <= straddle_s7 ? window_sum[WORD_W+:WORD_W] : window_sum[0+:WORD_W];
     end
   end
@@ -230,6 +280,7 @@ module prs_lut_acc #(
   reg [           2:0] token_s8;
   reg [           7:0] rb_s8;
   reg [     ROW_W-1:0] r0_s8;
+  reg [           2:0] lane0_s8;
   reg                  write_a_s8;
   reg                  write_b_s8;
   reg [ACC_ADDR_W-1:0] addr_a_s8;
@@ -255,6 +306,7 @@ module prs_lut_acc #(
     token_s8   <= token_s7;
     rb_s8      <= rb_s7;
     r0_s8      <= r0_s7;
+    lane0_s8   <= lane0_s7;
     write_a_s8 <= write_a_s7;
     write_b_s8 <= write_b_s7;
     addr_a_s8  <= addr_a_s7;
@@ -266,7 +318,7 @@ module prs_lut_acc #(
   end
 
   // SPAN VALUES
-  wire [2:0] lane0_s8 = r0_s8[2:0];
+  wire direct_s8 = group_s8 && !QUARTERED;
   wire [3*ACC_W-1:0] span_value;
 
   genvar position;
@@ -278,7 +330,7 @@ module prs_lut_acc #(
       wire [ACC_W-1:0] group_value = {
         {(ACC_W - SLICE_W - FRAC_W) {part[SLICE_W-1]}}, part, {FRAC_W{1'b0}}
       };
-      assign span_value[position*ACC_W+:ACC_W] = group_s8 ? group_value : row_value;
+      assign span_value[position*ACC_W+:ACC_W] = direct_s8 ? group_value : row_value;
     end
   endgenerate
 

@@ -1,6 +1,7 @@
 // Array control: tile halves, writer, pass order and lane row entry.
 module prs_lut_ctrl #(
     parameter integer TC_W       = 102,
+    parameter integer QUARTERS   = 1,    // passes per tile and token, 4 at LANES = 24
     parameter integer CREDITS    = 16,
     parameter integer READ_AT    = 5,    // accumulator read, cycles after entry
     parameter integer WRITE_AT   = 9,    // first accumulator write
@@ -28,6 +29,7 @@ module prs_lut_ctrl #(
     output reg                   prs_lut_rd_valid_s1,
     output reg                   prs_lut_rd_half_s1,
     output reg  [     ROW_W-1:0] prs_lut_rd_row_s1,
+    output wire [           1:0] prs_lut_quarter_s2,
     // tables
     input  wire                  prs_tbl_tdone,
     output reg                   prs_lut_trel,
@@ -41,10 +43,12 @@ module prs_lut_ctrl #(
     output wire [           2:0] prs_lut_mask_s5,
     output wire                  prs_lut_group_s5,
     output wire                  prs_lut_packed_s5,
-    output wire                  prs_lut_rb_first_s5,
+    output wire                  prs_lut_start_s5,
+    output wire [           1:0] prs_lut_quarter_s5,
     output wire [           2:0] prs_lut_token_s5,
     output wire [           7:0] prs_lut_rb_s5,
     output wire [     ROW_W-1:0] prs_lut_r0_s5,
+    output wire [           2:0] prs_lut_lane0_s5,
     output wire [           1:0] prs_lut_nrows_s5,
     output wire                  prs_lut_new_a_s5,
     output wire                  prs_lut_straddle_s5,
@@ -65,6 +69,11 @@ module prs_lut_ctrl #(
   // WIDTHS
   localparam integer CNT_W = 9;  // lane rows of a tile, 1..256
   localparam integer PASS_W = 3;
+  localparam integer QUARTER_W = 2;
+  localparam integer ACC_ROW_W = ROW_W + 2;  // three accumulator rows per lane row
+  localparam integer LAST_QUARTER_INDEX = QUARTERS - 1;
+  localparam [QUARTER_W-1:0] LAST_QUARTER = LAST_QUARTER_INDEX[QUARTER_W-1:0];
+  localparam QUARTERED = (QUARTERS > 1);
   localparam integer BATCH_W = 4;
   localparam integer CREDIT_W = 5;
   localparam integer TBL_W = 2;
@@ -77,7 +86,7 @@ module prs_lut_ctrl #(
   localparam integer F_EMIT = 2;
   localparam integer F_GROUP = 3;
   localparam integer F_PACKED = 4;
-  localparam integer F_RB_FIRST = 5;
+  localparam integer F_START = 5;
   localparam integer F_MASK = 6;  // 3 bits
   localparam integer F_TOKEN = 9;  // 3 bits
   localparam integer F_RB = 12;  // 8 bits
@@ -88,8 +97,11 @@ module prs_lut_ctrl #(
   localparam integer F_WRITE_A = F_STRADDLE + 1;
   localparam integer F_WRITE_B = F_WRITE_A + 1;
   localparam integer F_READ = F_WRITE_B + 1;
-  localparam integer F_WORD_A = F_READ + 1;  // WORD_W bits
-  localparam integer INFO_W = F_WORD_A + WORD_W;
+  localparam integer F_ADDR_A = F_READ + 1;  // ACC_ADDR_W bits
+  localparam integer F_END = F_ADDR_A + ACC_ADDR_W;
+  localparam integer F_QUARTER = F_END + 1;  // 2 bits
+  localparam integer F_LANE0 = F_QUARTER + QUARTER_W;  // 3 bits
+  localparam integer INFO_W = F_LANE0 + 3;
 
   // TILE HALVES
   reg [TC_W-1:0] half_cmd[0:1];
@@ -105,6 +117,7 @@ module prs_lut_ctrl #(
   // READER
   reg read_half;
   reg [PASS_W-1:0] read_pass;
+  reg [QUARTER_W-1:0] read_quarter;
   reg [ROW_W-1:0] read_row;
   reg table_bank;
   reg [TBL_W-1:0] tables_ready;
@@ -132,9 +145,15 @@ module prs_lut_ctrl #(
   wire first_row = (read_row == {ROW_W{1'b0}});
   wire last_row = ({1'b0, read_row} == cmd_lrows - 1'b1);
   wire last_pass = ({1'b0, read_pass} == cmd_batch - 1'b1);
+  wire first_quarter = (read_quarter == {QUARTER_W{1'b0}});
+  wire last_quarter = (read_quarter == LAST_QUARTER);
   wire group_mode = (cmd_smode == PRS_SCALE_GROUP);
   wire closes = group_mode || cmd_rb_last;
-  wire emit = closes || last_row;
+
+  // Spans are sent only in the last quarter, so dequantize sees the same
+  // bundles at every LANES value.
+  wire emit = last_quarter && (closes || last_row);
+  wire pass_end = last_quarter && last_row;
 
   wire [CNT_W-1:0] r0_wide = cmd_packed ? ({1'b0, read_row} + {read_row, 1'b0}) : {1'b0, read_row};
   wire [ROW_W-1:0] r0 = r0_wide[ROW_W-1:0];
@@ -144,21 +163,35 @@ module prs_lut_ctrl #(
   wire [2:0] third_mask = {cmd_groups > 7'd64, cmd_groups > 7'd32, 1'b1};
   wire [2:0] mask = !closes ? 3'b000 : cmd_packed ? row_mask : group_mode ? third_mask : 3'b001;
 
+  // ACCUMULATOR ROWS
+  // A row span is carried across slices and quarters in the accumulator of
+  // its row. A group span is carried across quarters only, in three
+  // accumulator rows per lane row (one per lane third). One token is in
+  // flight at a time then, so those rows use the token field of the address.
+  wire row_mode = !group_mode;
+  wire third_rows = QUARTERED && group_mode;
+  wire use_acc = row_mode || QUARTERED;
+  wire start = row_mode ? (cmd_rb_first && first_quarter) : first_quarter;
+  wire finish = row_mode ? (cmd_rb_last && last_quarter) : last_quarter;
+  wire [ACC_ROW_W-1:0] row_triple = {1'b0, read_row, 1'b0} + {2'b00, read_row};
+  wire [ACC_ROW_W-1:0] acc_row = (cmd_packed || third_rows) ? row_triple : {2'b00, read_row};
+  wire [1:0] acc_nrows = third_rows ? 2'd3 : nrows;
+
   // ACCUMULATOR WORDS
   // A lane row covers at most three consecutive rows, so it touches at most
   // two words and starts at most one new word.
-  wire row_mode = !group_mode;
-  wire [2:0] lane0 = r0[2:0];
-  wire [3:0] end_lane = {1'b0, lane0} + {2'b00, nrows} - 4'd1;
+  wire [2:0] lane0 = acc_row[2:0];
+  wire [3:0] end_lane = {1'b0, lane0} + {2'b00, acc_nrows} - 4'd1;
   wire new_a = (lane0 == 3'd0);
   wire straddle = end_lane[3];
   wire finish_a = straddle || (end_lane[2:0] == 3'd7);
-  wire need_read = row_mode && !cmd_rb_first && (new_a || straddle);
-  wire write_a = row_mode && !cmd_rb_last && (finish_a || last_row);
-  wire write_b = row_mode && !cmd_rb_last && straddle && last_row;
-  wire [WORD_W-1:0] word_a = r0[ROW_W-1:3];
-  wire [WORD_W-1:0] word_b = word_a + 1'b1;
-  wire [ACC_ADDR_W-1:0] read_addr = {read_pass, new_a ? word_a : word_b};
+  wire need_read = use_acc && !start && (new_a || straddle);
+  wire write_a = use_acc && !finish && (finish_a || last_row);
+  wire write_b = use_acc && !finish && straddle && last_row;
+  wire [ACC_ADDR_W-1:0] addr_a = third_rows ? {1'b0, acc_row[ACC_ROW_W-1:3]}
+                                            : {read_pass, acc_row[WORD_W+2:3]};
+  wire [ACC_ADDR_W-1:0] addr_b = addr_a + 1'b1;
+  wire [ACC_ADDR_W-1:0] read_addr = new_a ? addr_a : addr_b;
 
   // INTERLOCKS
   // A read must follow every earlier write of its word. Writes land
@@ -170,11 +203,11 @@ module prs_lut_ctrl #(
     word_hit = 1'b0;
     for (stage = 1; stage <= LAST_STAGE; stage = stage + 1) begin
       if (valid_q[stage] && info_q[stage][F_WRITE_A]
-          && ({info_q[stage][F_TOKEN+:3], info_q[stage][F_WORD_A+:WORD_W]} == read_addr)) begin
+          && (info_q[stage][F_ADDR_A+:ACC_ADDR_W] == read_addr)) begin
         word_hit = 1'b1;
       end
       if (valid_q[stage] && info_q[stage][F_WRITE_B]
-          && ({info_q[stage][F_TOKEN+:3], info_q[stage][F_WORD_A+:WORD_W] + 1'b1} == read_addr)) begin
+          && (info_q[stage][F_ADDR_A+:ACC_ADDR_W] + 1'b1 == read_addr)) begin
         word_hit = 1'b1;
       end
     end
@@ -192,45 +225,54 @@ module prs_lut_ctrl #(
             && !(need_read && word_hit) && !prs_seq_flush;
 
   wire [INFO_W-1:0] info_s0;
-  assign info_s0[F_TBANK]          = table_bank;
-  assign info_s0[F_LAST_ROW]       = last_row;
-  assign info_s0[F_EMIT]           = emit;
-  assign info_s0[F_GROUP]          = group_mode;
-  assign info_s0[F_PACKED]         = cmd_packed;
-  assign info_s0[F_RB_FIRST]       = cmd_rb_first;
-  assign info_s0[F_MASK+:3]        = mask;
-  assign info_s0[F_TOKEN+:3]       = read_pass;
-  assign info_s0[F_RB+:8]          = cmd_rb;
-  assign info_s0[F_R0+:ROW_W]      = r0;
-  assign info_s0[F_NROWS+:2]       = nrows;
-  assign info_s0[F_NEW_A]          = new_a;
-  assign info_s0[F_STRADDLE]       = straddle;
-  assign info_s0[F_WRITE_A]        = write_a;
-  assign info_s0[F_WRITE_B]        = write_b;
-  assign info_s0[F_READ]           = need_read;
-  assign info_s0[F_WORD_A+:WORD_W] = word_a;
+  assign info_s0[F_TBANK]              = table_bank;
+  assign info_s0[F_LAST_ROW]           = last_row;
+  assign info_s0[F_EMIT]               = emit;
+  assign info_s0[F_GROUP]              = group_mode;
+  assign info_s0[F_PACKED]             = cmd_packed;
+  assign info_s0[F_START]              = start;
+  assign info_s0[F_MASK+:3]            = mask;
+  assign info_s0[F_TOKEN+:3]           = read_pass;
+  assign info_s0[F_RB+:8]              = cmd_rb;
+  assign info_s0[F_R0+:ROW_W]          = r0;
+  assign info_s0[F_NROWS+:2]           = acc_nrows;
+  assign info_s0[F_NEW_A]              = new_a;
+  assign info_s0[F_STRADDLE]           = straddle;
+  assign info_s0[F_WRITE_A]            = write_a;
+  assign info_s0[F_WRITE_B]            = write_b;
+  assign info_s0[F_READ]               = need_read;
+  assign info_s0[F_ADDR_A+:ACC_ADDR_W] = addr_a;
+  assign info_s0[F_END]                = pass_end;
+  assign info_s0[F_QUARTER+:QUARTER_W] = read_quarter;
+  assign info_s0[F_LANE0+:3]           = lane0;
 
   // READER STATE
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_half  <= 1'b0;
-      read_pass  <= {PASS_W{1'b0}};
-      read_row   <= {ROW_W{1'b0}};
-      table_bank <= 1'b0;
+      read_half    <= 1'b0;
+      read_pass    <= {PASS_W{1'b0}};
+      read_quarter <= {QUARTER_W{1'b0}};
+      read_row     <= {ROW_W{1'b0}};
+      table_bank   <= 1'b0;
     end else if (prs_seq_flush) begin
-      read_half  <= 1'b0;
-      read_pass  <= {PASS_W{1'b0}};
-      read_row   <= {ROW_W{1'b0}};
-      table_bank <= 1'b0;
+      read_half    <= 1'b0;
+      read_pass    <= {PASS_W{1'b0}};
+      read_quarter <= {QUARTER_W{1'b0}};
+      read_row     <= {ROW_W{1'b0}};
+      table_bank   <= 1'b0;
     end else if (enter) begin
       if (last_row) begin
         read_row   <= {ROW_W{1'b0}};
         table_bank <= !table_bank;
-        if (last_pass) begin
-          read_pass <= {PASS_W{1'b0}};
-          read_half <= !read_half;
+        if (!last_quarter) begin
+          read_quarter <= read_quarter + 1'b1;
+        end else if (last_pass) begin
+          read_quarter <= {QUARTER_W{1'b0}};
+          read_pass    <= {PASS_W{1'b0}};
+          read_half    <= !read_half;
         end else begin
-          read_pass <= read_pass + 1'b1;
+          read_quarter <= {QUARTER_W{1'b0}};
+          read_pass    <= read_pass + 1'b1;
         end
       end else begin
         read_row <= read_row + 1'b1;
@@ -295,7 +337,7 @@ module prs_lut_ctrl #(
     end else begin
       valid_q             <= {valid_q[LAST_STAGE-1:1], enter};
       prs_lut_rd_valid_s1 <= enter;
-      release_s1          <= enter && last_row && last_pass;
+      release_s1          <= enter && pass_end && last_pass;
       prs_lut_trel        <= valid_q[3] && info_q[3][F_LAST_ROW];
     end
   end
@@ -309,6 +351,7 @@ module prs_lut_ctrl #(
     end
   end
 
+  assign prs_lut_quarter_s2 = info_q[2][F_QUARTER+:QUARTER_W];
   assign prs_lut_bank_s3 = info_q[3][F_TBANK];
 
   // WRITER
@@ -400,21 +443,23 @@ module prs_lut_ctrl #(
   wire [INFO_W-1:0] info_s5 = info_q[LAST_STAGE];
   assign prs_lut_valid_s5    = valid_q[LAST_STAGE];
   assign prs_lut_emit_s5     = info_s5[F_EMIT];
-  assign prs_lut_end_s5      = info_s5[F_LAST_ROW];
+  assign prs_lut_end_s5      = info_s5[F_END];
   assign prs_lut_mask_s5     = info_s5[F_MASK+:3];
   assign prs_lut_group_s5    = info_s5[F_GROUP];
   assign prs_lut_packed_s5   = info_s5[F_PACKED];
-  assign prs_lut_rb_first_s5 = info_s5[F_RB_FIRST];
+  assign prs_lut_start_s5    = info_s5[F_START];
+  assign prs_lut_quarter_s5  = info_s5[F_QUARTER+:QUARTER_W];
   assign prs_lut_token_s5    = info_s5[F_TOKEN+:3];
   assign prs_lut_rb_s5       = info_s5[F_RB+:8];
   assign prs_lut_r0_s5       = info_s5[F_R0+:ROW_W];
+  assign prs_lut_lane0_s5    = info_s5[F_LANE0+:3];
   assign prs_lut_nrows_s5    = info_s5[F_NROWS+:2];
   assign prs_lut_new_a_s5    = info_s5[F_NEW_A];
   assign prs_lut_straddle_s5 = info_s5[F_STRADDLE];
   assign prs_lut_write_a_s5  = info_s5[F_WRITE_A];
   assign prs_lut_write_b_s5  = info_s5[F_WRITE_B];
   assign prs_lut_read_s5     = info_s5[F_READ];
-  assign prs_lut_addr_a_s5   = {info_s5[F_TOKEN+:3], info_s5[F_WORD_A+:WORD_W]};
-  assign prs_lut_addr_b_s5   = {info_s5[F_TOKEN+:3], info_s5[F_WORD_A+:WORD_W] + 1'b1};
+  assign prs_lut_addr_a_s5   = info_s5[F_ADDR_A+:ACC_ADDR_W];
+  assign prs_lut_addr_b_s5   = info_s5[F_ADDR_A+:ACC_ADDR_W] + 1'b1;
 
 endmodule

@@ -1,9 +1,10 @@
 // Lookup tables of the array: two banks per lane in clock-gated flops.
 module prs_lut_tables #(
-    parameter integer LANES   = 96,
-    parameter integer LANE_W  = 7,
-    parameter integer VAL_W   = 10,
-    parameter integer DATA_W  = 400,
+    parameter integer LANES = 96,
+    parameter integer REPLICATE = 1,  // a packed table write also fills the other thirds
+    parameter integer LANE_W = 7,
+    parameter integer VAL_W = 10,
+    parameter integer DATA_W = 400,
     parameter integer INDEX_W = 6
 ) (
     input  wire                     clk,
@@ -30,13 +31,14 @@ module prs_lut_tables #(
       // STORAGE
       // Each lane and bank is written whole on its own gated clock, so the
       // flops need no enable mux. A replicated write also lands in the same
-      // lane of the other two thirds.
+      // lane of the other two thirds. Quarter tables hold one group per lane
+      // and are never replicated.
       for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
         localparam integer BASE = lane % THIRD;
         localparam [LANE_W-1:0] SELF_LANE = lane;
         localparam [LANE_W-1:0] BASE_LANE = BASE[LANE_W-1:0];
         wire hit_lane = (prs_tbl_tw_lane == SELF_LANE)
-            || (prs_tbl_tw_rep && (prs_tbl_tw_lane == BASE_LANE));
+            || ((REPLICATE != 0) && prs_tbl_tw_rep && (prs_tbl_tw_lane == BASE_LANE));
         wire write_en = prs_tbl_tw_valid && (prs_tbl_tw_bank == bank) && hit_lane;
         wire gclk;
         reg [DATA_W-1:0] table_q;

@@ -49,13 +49,22 @@ module prs_tbl #(
   localparam integer CHUNK_IDX_W = 4;
   localparam integer COUNT_W = 6;  // bytes kept from a read, 0..32
   localparam integer REMAIN_W = 10;  // signed bytes left in the slice
+  localparam integer QUARTER_W = 2;
   localparam integer LEFT_W = 4;  // groups left in the chunk register
   localparam integer GAP_W = 3;
   localparam integer CREDIT_W = 2;
 
+  // LAYOUT
+  // With LANES = 24 a pass is one quarter of a tile for one token, and its
+  // table holds 24 groups, read as three chunks of eight.
+  localparam integer QUARTERS = PRS_SLICE_GROUPS / LANES;
+  localparam QUARTERED = (QUARTERS > 1);
+  localparam integer LAST_QUARTER_INDEX = QUARTERS - 1;
+  localparam [QUARTER_W-1:0] LAST_QUARTER = LAST_QUARTER_INDEX[QUARTER_W-1:0];
+  localparam [CHUNK_IDX_W-1:0] LAST_CHUNK_PACKED = QUARTERED ? 4'd2 : 4'd3;  // 24 or 32 groups
+  localparam [CHUNK_IDX_W-1:0] LAST_CHUNK_UNPACKED = QUARTERED ? 4'd2 : 4'd11;  // 24 or 96 groups
+
   // CONSTANTS
-  localparam [CHUNK_IDX_W-1:0] LAST_CHUNK_PACKED = 4'd3;  // 32 groups
-  localparam [CHUNK_IDX_W-1:0] LAST_CHUNK_UNPACKED = 4'd11;  // 96 groups
   localparam [GAP_W-1:0] ISSUE_GAP = 3'd7;  // idle cycles after a read
   localparam [CREDIT_W-1:0] BANK_CREDITS = 2'd2;
   localparam [LEFT_W-1:0] GROUPS_PER_CHUNK = 4'd8;
@@ -92,11 +101,11 @@ module prs_tbl #(
   input wire prs_seq_flush;
 
   // LAYOUT CHECK
-  // Only the 96-lane table layout is built. The undefined module stops
-  // elaboration for LANES = 24 instead of producing a wrong netlist.
+  // Tables are laid out for 96 and 24 lanes only. The undefined module stops
+  // elaboration for any other value.
   generate
-    if (LANES != PRS_SLICE_GROUPS) begin : g_lanes_check
-      prs_tbl_lanes_24_not_supported u_lanes_check ();
+    if ((LANES != PRS_SLICE_GROUPS) && (LANES * 4 != PRS_SLICE_GROUPS)) begin : g_lanes_check
+      prs_tbl_lanes_unsupported u_lanes_check ();
     end
   endgenerate
 
@@ -159,9 +168,8 @@ module prs_tbl #(
   reg [TOKEN_W-1:0] prs_tbl_token_s0;
   reg [SP_BYTES_W-1:0] prs_tbl_token_offset_s0;  // token * K
   reg [SP_ADDR_W-1:0] prs_tbl_pass_addr_s0;  // base + token * K + k0
-  reg [CHUNK_IDX_W-1:0] prs_tbl_chunk_s0;
-  reg [SP_ADDR_W-1:0] prs_tbl_chunk_addr_s0;
-  reg [REMAIN_W-1:0] prs_tbl_remain_s0;  // kw - 32 * chunk
+  reg [QUARTER_W-1:0] prs_tbl_quarter_s0;
+  reg [CHUNK_IDX_W-1:0] prs_tbl_chunk_s0;  // chunk within the table
   reg [GAP_W-1:0] prs_tbl_gap_s0;
   reg prs_tbl_bank_s0;
   reg [CREDIT_W-1:0] prs_tbl_credits;
@@ -177,13 +185,36 @@ module prs_tbl #(
 
   assign prs_tbl_cmd_load = prs_tbl_cmd_full && !prs_tbl_active_s0;
 
+  // SLICE CHUNK
+  // Quarter q reads groups 24q to 24q + 23 of the slice. A packed tile has
+  // only 32 groups, whose copies sit in lanes g, g + 32 and g + 64 of the
+  // lane row, so its quarter q reads groups (24q + g) mod 32.
+  wire [CHUNK_IDX_W-1:0] prs_tbl_slice_chunk_s0;
+
+  generate
+    if (QUARTERED) begin : g_quarter_chunk
+      wire [CHUNK_IDX_W-1:0] chunk = {1'b0, prs_tbl_quarter_s0, 1'b0} + {2'b00, prs_tbl_quarter_s0}
+          + prs_tbl_chunk_s0;
+      assign prs_tbl_slice_chunk_s0 = prs_tbl_packed_s0 ? {2'b00, chunk[1:0]} : chunk;
+    end else begin : g_pass_chunk
+      assign prs_tbl_slice_chunk_s0 = prs_tbl_chunk_s0;
+    end
+  endgenerate
+
+  wire [SP_ADDR_W-1:0] prs_tbl_chunk_addr_s0 = prs_tbl_pass_addr_s0
+      + {{(SP_ADDR_W - CHUNK_IDX_W - 5) {1'b0}}, prs_tbl_slice_chunk_s0, 5'b00000};
+  wire [REMAIN_W-1:0] prs_tbl_remain_s0 = {1'b0, prs_tbl_kw_s0}
+      - {prs_tbl_slice_chunk_s0, 5'b00000};  // kw - 32 * chunk
+
   // ISSUE
   // A pass starts once its token is in the scratchpad and a bank is free.
   // Later chunks of the pass follow every eight cycles, one group a cycle.
   wire prs_tbl_pass_first_s0 = (prs_tbl_chunk_s0 == {CHUNK_IDX_W{1'b0}});
   wire prs_tbl_pass_end_s0 = (prs_tbl_chunk_s0 ==
                               (prs_tbl_packed_s0 ? LAST_CHUNK_PACKED : LAST_CHUNK_UNPACKED));
-  wire prs_tbl_tile_end_s0 = prs_tbl_pass_end_s0 && (prs_tbl_token_s0 == prs_tbl_last_token_s0);
+  wire prs_tbl_last_quarter_s0 = (prs_tbl_quarter_s0 == LAST_QUARTER);
+  wire prs_tbl_token_end_s0 = prs_tbl_pass_end_s0 && prs_tbl_last_quarter_s0;
+  wire prs_tbl_tile_end_s0 = prs_tbl_token_end_s0 && (prs_tbl_token_s0 == prs_tbl_last_token_s0);
   wire prs_tbl_token_ready_s0 = (prs_tbl_tokens_s0 > {1'b0, prs_tbl_token_s0});
   wire prs_tbl_credit_ready_s0 = (prs_tbl_credits != {CREDIT_W{1'b0}});
   wire prs_tbl_issue_s0 = prs_tbl_active_s0 && (prs_tbl_gap_s0 == {GAP_W{1'b0}}) &&
@@ -213,9 +244,8 @@ module prs_tbl #(
       prs_tbl_token_s0        <= {TOKEN_W{1'b0}};
       prs_tbl_token_offset_s0 <= {SP_BYTES_W{1'b0}};
       prs_tbl_pass_addr_s0    <= {SP_ADDR_W{1'b0}};
+      prs_tbl_quarter_s0      <= {QUARTER_W{1'b0}};
       prs_tbl_chunk_s0        <= {CHUNK_IDX_W{1'b0}};
-      prs_tbl_chunk_addr_s0   <= {SP_ADDR_W{1'b0}};
-      prs_tbl_remain_s0       <= {REMAIN_W{1'b0}};
     end else if (prs_seq_flush) begin
       prs_tbl_active_s0       <= 1'b0;
       prs_tbl_slot_s0         <= 1'b0;
@@ -227,9 +257,8 @@ module prs_tbl #(
       prs_tbl_token_s0        <= {TOKEN_W{1'b0}};
       prs_tbl_token_offset_s0 <= {SP_BYTES_W{1'b0}};
       prs_tbl_pass_addr_s0    <= {SP_ADDR_W{1'b0}};
+      prs_tbl_quarter_s0      <= {QUARTER_W{1'b0}};
       prs_tbl_chunk_s0        <= {CHUNK_IDX_W{1'b0}};
-      prs_tbl_chunk_addr_s0   <= {SP_ADDR_W{1'b0}};
-      prs_tbl_remain_s0       <= {REMAIN_W{1'b0}};
     end else if (prs_tbl_cmd_load) begin
       prs_tbl_active_s0       <= 1'b1;
       prs_tbl_slot_s0         <= prs_tbl_cmd_slot;
@@ -241,24 +270,24 @@ module prs_tbl #(
       prs_tbl_token_s0        <= {TOKEN_W{1'b0}};
       prs_tbl_token_offset_s0 <= {SP_BYTES_W{1'b0}};
       prs_tbl_pass_addr_s0    <= prs_tbl_tile_addr;
+      prs_tbl_quarter_s0      <= {QUARTER_W{1'b0}};
       prs_tbl_chunk_s0        <= {CHUNK_IDX_W{1'b0}};
-      prs_tbl_chunk_addr_s0   <= prs_tbl_tile_addr;
-      prs_tbl_remain_s0       <= {1'b0, prs_tbl_cmd_kw};
     end else if (prs_tbl_issue_s0) begin
       if (prs_tbl_tile_end_s0) begin
-        prs_tbl_active_s0 <= 1'b0;
-        prs_tbl_chunk_s0  <= {CHUNK_IDX_W{1'b0}};
-      end else if (prs_tbl_pass_end_s0) begin
+        prs_tbl_active_s0  <= 1'b0;
+        prs_tbl_quarter_s0 <= {QUARTER_W{1'b0}};
+        prs_tbl_chunk_s0   <= {CHUNK_IDX_W{1'b0}};
+      end else if (prs_tbl_token_end_s0) begin
         prs_tbl_token_s0        <= prs_tbl_token_s0 + 1'b1;
         prs_tbl_token_offset_s0 <= prs_tbl_next_offset_s0;
         prs_tbl_pass_addr_s0    <= prs_tbl_next_pass_addr_s0;
+        prs_tbl_quarter_s0      <= {QUARTER_W{1'b0}};
         prs_tbl_chunk_s0        <= {CHUNK_IDX_W{1'b0}};
-        prs_tbl_chunk_addr_s0   <= prs_tbl_next_pass_addr_s0;
-        prs_tbl_remain_s0       <= {1'b0, prs_tbl_kw_s0};
+      end else if (prs_tbl_pass_end_s0) begin
+        prs_tbl_quarter_s0 <= prs_tbl_quarter_s0 + 1'b1;
+        prs_tbl_chunk_s0   <= {CHUNK_IDX_W{1'b0}};
       end else begin
-        prs_tbl_chunk_s0      <= prs_tbl_chunk_s0 + 1'b1;
-        prs_tbl_chunk_addr_s0 <= prs_tbl_chunk_addr_s0 + CHUNK_BYTES[SP_ADDR_W-1:0];
-        prs_tbl_remain_s0     <= prs_tbl_remain_s0 - CHUNK_STEP;
+        prs_tbl_chunk_s0 <= prs_tbl_chunk_s0 + 1'b1;
       end
     end
   end
@@ -338,7 +367,7 @@ module prs_tbl #(
         prs_tbl_count_s1   <= prs_tbl_count_s0;
         prs_tbl_bank_s1    <= prs_tbl_bank_s0;
         prs_tbl_lane_s1    <= {prs_tbl_chunk_s0, {(LANE_W - CHUNK_IDX_W) {1'b0}}};
-        prs_tbl_rep_s1     <= prs_tbl_packed_s0;
+        prs_tbl_rep_s1     <= prs_tbl_packed_s0 && !QUARTERED;
       end
     end
   end

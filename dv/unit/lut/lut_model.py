@@ -1,10 +1,14 @@
 """Reference of the lookup-accumulate array, written from the microarchitecture note."""
 
+import os
+
 import numpy as np
 
 TILE_ROWS = 256
 SLICE_K = 384
-LANES = 96
+SLICE_GROUPS = 96
+LANES = int(os.environ.get("LANES", "96"))
+QUARTERS = SLICE_GROUPS // LANES  # passes per tile and token
 THIRD_LANES = 32
 ENTRY_BITS = 10
 ACC_W = 32
@@ -103,7 +107,7 @@ class Tile:
 
     def lane_row_data(self, lane_row):
         data = 0
-        for lane in range(LANES):
+        for lane in range(SLICE_GROUPS):
             third, group = divmod(lane, THIRD_LANES)
             if self.packed:
                 row = self.row_of(lane_row, third)
@@ -119,19 +123,32 @@ class Tile:
             data |= code << (8 * lane)
         return data
 
-    def table_writes(self, token):
-        """(lane, rep, data) of the table of one pass."""
+    def table_writes(self, token, quarter=0):
+        """(lane, rep, data) of the table of one pass.
+
+        With quarters, lane g of quarter q holds group 24q + g, or for a
+        packed tile group (24q + g) mod 32, which is the group that lane
+        24q + g of the lane row carries.
+        """
         writes = []
-        lanes = THIRD_LANES if self.packed else LANES
+        if QUARTERS == 1:
+            lanes = THIRD_LANES if self.packed else LANES
+            rep = int(self.packed)
+        else:
+            lanes = LANES
+            rep = 0
         for lane in range(lanes):
-            k = self.k0 + 4 * lane
+            group = LANES * quarter + lane
+            if self.packed:
+                group %= THIRD_LANES
+            k = self.k0 + 4 * group
             q = [int(self.job.q[token, k + j]) for j in range(4)]
             data = 0
             for i in range(1, 41):
                 entry = sum(t * v for t, v in zip(PATTERNS[i], q))
                 assert -508 <= entry <= 508
                 data |= (entry & 0x3FF) << (ENTRY_BITS * (i - 1))
-            writes.append((lane, int(self.packed), data))
+            writes.append((lane, rep, data))
         return writes
 
     def third_sum(self, token, lane_row, third):
@@ -164,13 +181,21 @@ class Job:
         self.w = rng.integers(-1, 2, size=(n, width)).astype(np.int64)
         self.q = rng.integers(-127, 128, size=(batch, width)).astype(np.int64)
         if periodic:
-            # every slice sees the same activations, so every table is the same
-            self.q = np.tile(self.q[:, :SLICE_K], (1, self.slices + 1))[:, :width]
+            # every unpacked pass of a token sees the same activations, so its tables are the same
+            period = 4 * LANES
+            self.q = np.tile(self.q[:, :period], (1, width // period + 1))[:, :width]
         self.q[:, k:] = 0
         self.tiles = [Tile(self, rb, s) for rb in range(self.row_blocks)
                       for s in range(self.slices)]
 
     def passes(self):
+        """(tile, token, quarter) in array order, one table each."""
+        for tile in self.tiles:
+            for token in range(self.batch):
+                for quarter in range(QUARTERS):
+                    yield tile, token, quarter
+
+    def token_passes(self):
         for tile in self.tiles:
             for token in range(self.batch):
                 yield tile, token
@@ -185,7 +210,7 @@ class Job:
         bundles = []
         acc = {}
         group_mode = self.smode == SCALE_GROUP
-        for tile, token in self.passes():
+        for tile, token in self.token_passes():
             closes = group_mode or tile.rb_last
             pass_bundles = []
             for m in range(tile.lrows):

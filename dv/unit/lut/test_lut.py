@@ -143,9 +143,9 @@ class Bench:
                 self.table_wait += 1
             else:
                 self.table_wait = 0
-                tile, token = self.passes.popleft()
+                tile, token, quarter = self.passes.popleft()
                 self.free_banks -= 1
-                writes = tile.table_writes(token)
+                writes = tile.table_writes(token, quarter)
                 if self.reuse_tables and self.bank_contents[self.bank] == writes:
                     self.tdone_pending = True
                 else:
@@ -308,8 +308,8 @@ async def one_row_tile_many_slices(dut):
 async def one_row_tile_back_to_back(dut):
     """Passes of one row only a few cycles apart, so a read meets a pending write.
 
-    The activations repeat every slice, so every table is the same and the
-    testbench pulses tdone without rewriting a bank. The table builder never
+    The activations repeat every 4 * LANES elements, so every unpacked table
+    is the same and the testbench pulses tdone without rewriting a bank. The table builder never
     does this, but it is the only way to bring two passes of one token close
     enough to exercise the accumulator interlock.
     """
