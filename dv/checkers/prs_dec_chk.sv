@@ -40,7 +40,8 @@ module prs_dec_chk #(
     stopped,
     draining,
     beat_take,
-    cur_slot
+    cur_slot,
+    cur_job_head
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared constants, few used here
@@ -86,6 +87,7 @@ module prs_dec_chk #(
   input wire draining;
   input wire beat_take;
   input wire cur_slot;
+  input wire cur_job_head;
 
   localparam integer RING = 32;
 
@@ -113,34 +115,37 @@ module prs_dec_chk #(
   reg [31:0] of_sent;
   reg [31:0] rs_declared;
   reg [31:0] rs_sent;
+  reg stream_at_head;  // the next beat on the stream opens a job
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ring_wr     <= 5'd0;
-      ring_rd     <= 5'd0;
-      status_rd   <= 5'd0;
-      lr_seen     <= 9'd0;
-      tiles_open  <= 16'd0;
-      halted      <= 1'b0;
-      sc_declared <= 32'd0;
-      sc_sent     <= 32'd0;
-      of_declared <= 32'd0;
-      of_sent     <= 32'd0;
-      rs_declared <= 32'd0;
-      rs_sent     <= 32'd0;
+      ring_wr        <= 5'd0;
+      ring_rd        <= 5'd0;
+      status_rd      <= 5'd0;
+      lr_seen        <= 9'd0;
+      tiles_open     <= 16'd0;
+      halted         <= 1'b0;
+      sc_declared    <= 32'd0;
+      sc_sent        <= 32'd0;
+      of_declared    <= 32'd0;
+      of_sent        <= 32'd0;
+      rs_declared    <= 32'd0;
+      rs_sent        <= 32'd0;
+      stream_at_head <= 1'b1;
     end else if (prs_seq_flush) begin
-      ring_wr     <= 5'd0;
-      ring_rd     <= 5'd0;
-      status_rd   <= 5'd0;
-      lr_seen     <= 9'd0;
-      tiles_open  <= 16'd0;
-      halted      <= 1'b0;
-      sc_declared <= 32'd0;
-      sc_sent     <= 32'd0;
-      of_declared <= 32'd0;
-      of_sent     <= 32'd0;
-      rs_declared <= 32'd0;
-      rs_sent     <= 32'd0;
+      ring_wr        <= 5'd0;
+      ring_rd        <= 5'd0;
+      status_rd      <= 5'd0;
+      lr_seen        <= 9'd0;
+      tiles_open     <= 16'd0;
+      halted         <= 1'b0;
+      sc_declared    <= 32'd0;
+      sc_sent        <= 32'd0;
+      of_declared    <= 32'd0;
+      of_sent        <= 32'd0;
+      rs_declared    <= 32'd0;
+      rs_sent        <= 32'd0;
+      stream_at_head <= 1'b1;
     end else begin
       if (tc_fire) begin
         lrows_ring[ring_wr]  <= prs_seq_tc_dec[PRS_TC_LROWS+:9];
@@ -171,6 +176,9 @@ module prs_dec_chk #(
       sc_sent <= sc_sent + {31'd0, sc_fire};
       of_sent <= of_sent + {31'd0, of_fire};
       rs_sent <= rs_sent + {31'd0, rs_fire};
+      if (prs_wf_valid && prs_dec_wf_ready) begin
+        stream_at_head <= prs_wf_last;
+      end
     end
   end
 
@@ -232,6 +240,11 @@ module prs_dec_chk #(
   ));
   beat_slot :
   assert property (@(posedge clk) disable iff (!rst_n) beat_take |-> prs_wf_slot == cur_slot);
+  // Job boundaries of the stream and of the tiles meet, even when the next job
+  // uses the same slot.
+  beat_job_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   beat_take |-> cur_job_head == stream_at_head);
 
   // STATUS
   status_per_tile :
@@ -332,5 +345,6 @@ bind prs_dec prs_dec_chk #(
     .stopped             (stopped),
     .draining            (draining),
     .beat_take           (beat_take),
-    .cur_slot            (cur_slot)
+    .cur_slot            (cur_slot),
+    .cur_job_head        (cur_job_head)
 );

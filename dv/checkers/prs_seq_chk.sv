@@ -26,7 +26,10 @@ module prs_seq_chk #(
     input wire            prs_dq_idle,
     input wire            tile_push,
     input wire            tile_push_slot,
-    input wire [     1:0] slot_act_done
+    input wire [     1:0] slot_act_done,
+    input wire [     1:0] slot_commit,
+    input wire [     1:0] slot_err_valid,
+    input wire            oldest
 );
 
   // RESET
@@ -102,6 +105,11 @@ module prs_seq_chk #(
   a_commit_alone :
   assert property (@(posedge clk) disable iff (!rst_n) prs_seq_commit |-> !writing && !prs_seq_flush_req);
 
+  // A job behind the oldest one commits nothing once the oldest holds an error.
+  a_commit_behind_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_commit[!oldest] |-> !slot_err_valid[oldest]);
+
   a_status_expected :
   assert property (@(posedge clk) disable iff (!rst_n) prs_dq_st_valid |-> writing);
 
@@ -154,5 +162,8 @@ bind prs_seq prs_seq_chk #(
     .prs_dq_idle(prs_dq_idle),
     .tile_push(u_tiler.push),
     .tile_push_slot(u_tiler.tile_out[0]),
-    .slot_act_done(slot_act_done)
+    .slot_act_done(slot_act_done),
+    .slot_commit(slot_commit),
+    .slot_err_valid(slot_err_valid),
+    .oldest(oldest)
 );

@@ -95,6 +95,7 @@ module prs_dec #(
   // CONTROL STATE
   reg stopped;  // error reported, wait for flush
   reg draining;  // stream past its layout, drop beats until last
+  reg cut_short;  // job's last beat came before its layout ended
 
   // TILE COMMAND PREFETCH
   wire [8:0] tc_rows = prs_seq_tc_dec[PRS_TC_ROWS+:9];
@@ -158,8 +159,10 @@ module prs_dec #(
   wire tile_end = (part == PART_WEIGHT) && (cur_wt_left == 9'd1);
   wire layout_end = tile_end && cur_job_last;
 
-  assign prs_dec_wf_ready = draining ||
-                            (!stopped && !(valid_s2 && error_s2) && cur_valid && advance1);
+  // A short stream is reported two stages later. Hold ready low from the beat
+  // after its last, because the fetch may already stream the next job's beats.
+  assign prs_dec_wf_ready = draining || (!stopped && !cut_short && !(valid_s2 && error_s2) &&
+                                         cur_valid && advance1);
 
   wire beat_take = prs_wf_valid && prs_dec_wf_ready && !draining;
   wire tile_done = beat_take && tile_end;
@@ -501,10 +504,12 @@ module prs_dec #(
       prs_dec_st_loc   <= {ADDR_W{1'b0}};
       stopped          <= 1'b0;
       draining         <= 1'b0;
+      cut_short        <= 1'b0;
     end else if (prs_seq_flush) begin
       prs_dec_st_valid <= 1'b0;
       stopped          <= 1'b0;
       draining         <= 1'b0;
+      cut_short        <= 1'b0;
     end else begin
       prs_dec_st_valid <= report;
       if (report) begin
@@ -514,6 +519,9 @@ module prs_dec #(
       end
       if (valid_s2 && error_s2 && !stopped) begin
         stopped <= 1'b1;
+      end
+      if (beat_take && prs_wf_last && !layout_end) begin
+        cut_short <= 1'b1;
       end
       if (valid_s2 && error_s2 && !stopped && (error_code != PRS_ERR_W_LONG)) begin
         draining <= 1'b0;

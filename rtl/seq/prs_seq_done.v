@@ -84,7 +84,13 @@ module prs_seq_done #(
   // COMMITS
   // Blocks commit in ring order, one at a time, so a block writes only after
   // every earlier block has all its write responses.
-  wire commit_go = !pending && can_commit[commit_ptr] && !prs_seq_flush_req && !err_active;
+  // A failed write of the oldest job's last block arrives after the pointer has
+  // moved to the next job, and clears pending in the cycle its error becomes
+  // final. Hold the next job's commit then, because the flush request follows
+  // one cycle later.
+  wire older_failed = (commit_ptr != oldest) && err_final[oldest];
+  wire commit_go = !pending && can_commit[commit_ptr] && !older_failed && !prs_seq_flush_req &&
+      !err_active;
   wire leave_go = all_committed[commit_ptr];
 
   assign commit_slot  = {commit_go && commit_ptr, commit_go && !commit_ptr};
