@@ -1,9 +1,11 @@
+import collections
 import logging
 
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, First, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, Edge, FallingEdge, First, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiRam
 from cocotbext.axi.sparse_memory import SparseMemory
 
@@ -87,8 +89,105 @@ class DataPortMonitor:
                 self.reads.append(entry)
 
 
+class ResponseDelay:
+    """Holds each write response of an AxiRam for a fixed number of cycles, in order."""
+
+    def __init__(self, dut, ram, latency):
+        self.dut = dut
+        self.latency = latency
+        self.cycle = 0
+        self.pending = collections.deque()
+        self.channel = ram.write_if.b_channel
+        self.plain_send = self.channel.send
+        self.channel.send = self.send
+        self.task = cocotb.start_soon(self._run())
+
+    async def send(self, response):
+        self.pending.append((self.cycle + self.latency, response))
+
+    async def _run(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.cycle += 1
+            if not int(self.dut.rst_n.value):
+                self.pending.clear()
+                continue
+            while self.pending and self.pending[0][0] <= self.cycle:
+                _, response = self.pending.popleft()
+                await self.plain_send(response)
+
+
+RESET_QUIET = ["s_axil_awready", "s_axil_wready", "s_axil_bvalid", "s_axil_arready", "s_axil_rvalid",
+               "m_axi_w_arvalid", "m_axi_w_rready",
+               "m_axi_d_awvalid", "m_axi_d_wvalid", "m_axi_d_bready", "m_axi_d_arvalid", "m_axi_d_rready"]
+
+
+class ResetWatch:
+    """Records any ready or valid output of the block that is high while rst_n is low."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.violations = []
+        self.low_samples = 0
+        self.signals = [(name, getattr(dut, name)) for name in RESET_QUIET]
+        self.task = cocotb.start_soon(self._run())
+
+    def _sample(self):
+        self.low_samples += 1
+        for name, signal in self.signals:
+            if str(signal.value) != "0":
+                self.violations.append(f"{name} is {signal.value} at {get_sim_time('ns')} ns with rst_n low")
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            if int(dut.rst_n.value):
+                await FallingEdge(dut.rst_n)
+            # asynchronous reset, so the outputs must already be low a step after the fall
+            await Timer(1, unit="ps")
+            while not int(dut.rst_n.value):
+                self._sample()
+                await First(Edge(dut.clk), RisingEdge(dut.rst_n))
+
+
+class ArrayMonitor:
+    """Records the edges at which a lane row enters the array.
+
+    The valid is followed by its changes rather than sampled every cycle. One
+    that rises at edge a and falls at edge b was high at edges a + 1 to b.
+    """
+
+    SIGNAL = "prs_lut_rd_valid_s1"
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.runs = []
+        lut = getattr(dut, "u_lut", None)
+        self.signal = getattr(lut, self.SIGNAL, None) if lut is not None else None
+        if self.signal is not None:
+            self.task = cocotb.start_soon(self._run())
+
+    @property
+    def present(self):
+        return self.signal is not None
+
+    @property
+    def entries(self):
+        return [edge for first, last in self.runs for edge in range(first + 1, last + 1)]
+
+    async def _run(self):
+        signal = self.signal
+        while True:
+            if str(signal.value) != "1":
+                await RisingEdge(signal)
+            start = now_cycle()
+            await FallingEdge(signal)
+            self.runs.append((start, now_cycle()))
+
+
 class Testbench:
-    def __init__(self, dut, seed, backpressure=0.0, w_latency=180, w_stall=0.1, w_spread=8, w_shuffle=True):
+    def __init__(self, dut, seed, backpressure=0.0, w_latency=180, w_stall=0.1, w_spread=8, w_shuffle=True,
+                 b_latency=0):
         self.dut = dut
         self.rng = np.random.default_rng(seed)
         self.config = jb.Config(build_r=int(dut.BUILD_R.value) if hasattr(dut, "BUILD_R") else 0,
@@ -116,6 +215,8 @@ class Testbench:
                                 spread=w_spread, shuffle=w_shuffle, ar_gap=backpressure)
         self.wport.faults = self.faults.w_read
         self.monitor = DataPortMonitor(dut)
+        self.reset_watch = ResetWatch(dut)
+        self.b_delay = ResponseDelay(dut, self.ram, b_latency) if b_latency else None
         for log in (self.axil.write_if.log, self.axil.read_if.log, self.ram.write_if.log, self.ram.read_if.log):
             log.setLevel(logging.WARNING)
 
@@ -381,3 +482,79 @@ class Testbench:
         await self.write_reg(jb.REG_IRQ_STATUS, 3)
         await ClockCycles(self.dut.clk, 2)
         assert int(self.dut.irq.value) == self.model.irq
+
+
+def now_cycle():
+    """Clock edges are at odd nanoseconds, so this numbers them 0, 1, 2 and so on."""
+    return int(get_sim_time("ns") // CLOCK_NS)
+
+
+class LiteDriver:
+    """Drives s_axil directly, for accesses placed on an exact cycle.
+
+    The AxiLiteMaster must be idle while it is used. Its B and R sinks keep
+    BREADY and RREADY high and collect the responses, which are taken from
+    their queues here so the master never sees them.
+    """
+
+    def __init__(self, tb):
+        self.tb = tb
+        self.dut = tb.dut
+
+    def drive_write(self, offset, value, strobe=0xF):
+        dut = self.dut
+        dut.s_axil_awaddr.value = offset
+        dut.s_axil_awprot.value = 0
+        dut.s_axil_awvalid.value = 1
+        dut.s_axil_wdata.value = value
+        dut.s_axil_wstrb.value = strobe
+        dut.s_axil_wvalid.value = 1
+
+    def drive_read(self, offset):
+        dut = self.dut
+        dut.s_axil_araddr.value = offset
+        dut.s_axil_arprot.value = 0
+        dut.s_axil_arvalid.value = 1
+
+    async def accept(self, write=False, read=False, limit=200):
+        """Hold the driven requests until each is accepted, and return the edge numbers."""
+        dut = self.dut
+        pending = {"aw": write, "w": write, "ar": read}
+        accepted = {}
+        for _ in range(limit):
+            if not any(pending.values()):
+                break
+            await RisingEdge(dut.clk)
+            for channel in [c for c, p in pending.items() if p]:
+                if int(getattr(dut, f"s_axil_{channel}ready").value):
+                    getattr(dut, f"s_axil_{channel}valid").value = 0
+                    pending[channel] = False
+                    accepted[channel] = now_cycle()
+        assert not any(pending.values()), f"AXI-Lite request not accepted within {limit} cycles: {pending}"
+        return accepted
+
+    async def responses(self, writes=0, reads=0, limit=200):
+        """Collect write responses and read (data, response) pairs from the master's sinks."""
+        b_sink, r_sink = self.tb.axil.write_if.b_channel, self.tb.axil.read_if.r_channel
+        for _ in range(limit):
+            if b_sink.count() >= writes and r_sink.count() >= reads:
+                break
+            await RisingEdge(self.dut.clk)
+        assert b_sink.count() >= writes, f"{b_sink.count()} of {writes} AXI-Lite write responses"
+        assert r_sink.count() >= reads, f"{r_sink.count()} of {reads} AXI-Lite read responses"
+        written = [int(b_sink.recv_nowait().bresp) for _ in range(writes)]
+        read = []
+        for _ in range(reads):
+            response = r_sink.recv_nowait()
+            read.append((int(response.rdata), int(response.rresp)))
+        return written, read
+
+    async def finish(self, write=False, read=False, limit=200):
+        """Accept the driven requests and collect their responses."""
+        result = {"accepted": await self.accept(write, read, limit)}
+        written, read_back = await self.responses(int(write), int(read), limit)
+        if write:
+            result["write"] = written[0]
+        if read:
+            result["read"] = read_back[0]
+        return result

@@ -2,9 +2,9 @@ from fractions import Fraction
 
 import cocotb
 import numpy as np
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, RisingEdge, Timer
 
-from env import Testbench
+from env import CLOCK_NS, ArrayMonitor, LiteDriver, Testbench, now_cycle
 from prs_model import job as jb
 from prs_model import numerics as nm
 from prs_model import packing as pk
@@ -24,6 +24,23 @@ async def start(dut, seed, slots=RING_SLOTS, base=RING_BASE, **kwargs):
 def expect_codes(outcomes, codes):
     seen = [(o.index, o.code) for o in outcomes]
     assert [o.code for o in outcomes] == codes, f"model outcomes {seen}, test expects {codes}"
+
+
+def report_target(name, figure, requirement):
+    print(f"TARGET {name} {figure} requirement {requirement}", flush=True)
+
+
+def output_writes(tb, first=0):
+    return [(address, length) for rid, address, length in tb.monitor.writes[first:] if rid == 1]
+
+
+async def first_cycle(dut, condition, limit):
+    """Edge number of the first edge at which condition() holds, or None."""
+    for _ in range(limit):
+        await RisingEdge(dut.clk)
+        if condition():
+            return now_cycle()
+    return None
 
 
 # REGISTERS
@@ -58,6 +75,189 @@ async def test_registers(dut):
     await tb.write_reg(jb.REG_RING_HEAD, 0)
     await tb.write_reg(jb.REG_IRQ_ENABLE, 0)
     await tb.check_registers()
+
+
+@cocotb.test()
+async def test_registers_same_cycle(dut):
+    """A read and a write of one register accepted together: the read returns the new value."""
+    tb = Testbench(dut, 12)
+    await tb.reset()
+    lite = LiteDriver(tb)
+    cases = [(jb.REG_IRQ_ENABLE, 0x2), (jb.REG_RING_BASE_LO, 0x12345640), (jb.REG_RING_SIZE, 0x40),
+             (jb.REG_RING_HEAD, 0x21), (jb.REG_RING_HEAD, 0x0), (jb.REG_CTRL, 0x1), (jb.REG_IRQ_ENABLE, 0x1)]
+    for offset, value in cases:
+        await RisingEdge(dut.clk)
+        lite.drive_write(offset, value)
+        lite.drive_read(offset)
+        result = await lite.finish(write=True, read=True)
+        want_resp = tb.model.write(offset, value)
+        want = tb.model.read(offset)
+        tb.log.info("register %#05x: write and read accepted at %s", offset, result["accepted"])
+        assert result["write"] == want_resp, f"write {offset:#x}: resp {result['write']}, model {want_resp}"
+        assert result["read"] == want, f"read {offset:#x} with a write beside it: {result['read']}, model {want}"
+    await tb.check_registers()
+
+
+async def doorbell_now(tb, lite, head):
+    """Write RING_HEAD on an exact cycle and return the edge at which it was accepted."""
+    await RisingEdge(tb.dut.clk)
+    lite.drive_write(jb.REG_RING_HEAD, head)
+    result = await lite.finish(write=True)
+    want = tb.model.write(jb.REG_RING_HEAD, head)
+    assert result["write"] == want, f"doorbell resp {result['write']}, model {want}"
+    return max(result["accepted"].values())
+
+
+async def irq_clear_trial(tb, lite, image, clear_after):
+    """One small job, with IRQ_STATUS.DONE cleared clear_after cycles after its doorbell.
+
+    Returns (cycles from doorbell to the first irq high, cycles from doorbell to
+    the clear, DONE after the job).
+    """
+    dut = tb.dut
+    head = tb.write_descriptors([image])
+    doorbell = await doorbell_now(tb, lite, head)
+    watch = cocotb.start_soon(first_cycle(dut, lambda: int(dut.irq.value), 4000))
+    outcomes = tb.model.run(tb.model_mem, tb.faults)
+    expect_codes(outcomes, [0])
+    cleared = None
+    if clear_after is not None:
+        while now_cycle() < doorbell + clear_after - 1:
+            await RisingEdge(dut.clk)
+        lite.drive_write(jb.REG_IRQ_STATUS, 1)
+        result = await lite.finish(write=True)
+        assert result["write"] == jb.RESP_OKAY
+        cleared = max(result["accepted"].values()) - doorbell
+    rise = await watch
+    await tb.settle(4000)
+    status, _ = await tb.read_reg(jb.REG_IRQ_STATUS)
+    assert int(dut.irq.value) == status & 1, "irq differs from IRQ_STATUS.DONE with only DONE enabled"
+    return (None if rise is None else rise - doorbell), cleared, status & 1
+
+
+@cocotb.test()
+async def test_irq_clear_meets_set(dut):
+    """An IRQ_STATUS.DONE clear swept across the cycle in which the job sets DONE.
+
+    The write that meets the set must leave DONE set, so every trial must see
+    irq high. A clear after the set clears DONE, one before it leaves DONE
+    set, and the sweep must show both.
+    """
+    tb = await start(dut, 13, w_stall=0.0, w_spread=0, w_shuffle=False)
+    await tb.write_reg(jb.REG_IRQ_ENABLE, 1)
+    lite = LiteDriver(tb)
+    image = tb.factory.make(8, 128)
+    tb.place(image)
+
+    references = []
+    for _ in range(2):
+        rise, _, done = await irq_clear_trial(tb, lite, image, None)
+        assert done == 1 and rise is not None, "a job without a clear left DONE clear"
+        references.append(rise)
+        await tb.write_reg(jb.REG_IRQ_STATUS, 1)
+    assert references[0] == references[1], f"doorbell to irq is not repeatable: {references}"
+    reference = references[0]
+
+    trials = []
+    for delta in range(-10, 3):
+        rise, cleared, done = await irq_clear_trial(tb, lite, image, reference + delta)
+        tb.log.info("clear at doorbell + %d, irq first high at %s, DONE after %d", cleared, rise, done)
+        trials.append((cleared, rise, done))
+        assert rise is not None, f"clear accepted at doorbell + {cleared} swallowed DONE: irq never rose"
+        assert rise == reference, f"doorbell to irq moved from {reference} to {rise}"
+        if cleared > reference:
+            assert done == 0, f"clear accepted at doorbell + {cleared}, after irq rose at {reference}, left DONE set"
+        # The model has no cycles, so it takes DONE from the block here. The checks above
+        # hold the block to the specification's rule for the clear that meets the set.
+        tb.model.irq_status = (tb.model.irq_status & ~1) | done
+        await tb.write_reg(jb.REG_IRQ_STATUS, 1)
+    outcome = [done for _, _, done in sorted(trials)]
+    assert 1 in outcome and 0 in outcome, f"the sweep did not cross the set cycle: {trials}"
+    assert outcome == sorted(outcome, reverse=True), f"DONE after the clear is not monotone in time: {trials}"
+    await tb.check_registers()
+
+
+@cocotb.test()
+async def test_resume_not_halted(dut):
+    """RESUME while idle and while a job runs changes nothing. RING_HEAD written while halted waits for RESUME."""
+    tb = await start(dut, 14)
+    await tb.write_reg(jb.REG_CTRL, 0x3)
+    await tb.check_registers()
+
+    image = tb.factory.make(300, 700)
+    tb.place(image)
+    head = tb.write_descriptors([image])
+    await tb.write_reg(jb.REG_RING_HEAD, head)
+    await ClockCycles(dut.clk, 400)
+    await tb.write_reg(jb.REG_CTRL, 0x3)
+    value, _ = await tb.read_reg(jb.REG_STATUS)
+    assert value == 1, f"STATUS {value:#x} while the job runs, expected BUSY alone"
+    outcomes = tb.model.run(tb.model_mem, tb.faults)
+    expect_codes(outcomes, [0])
+    await tb.wait_irq(tb.cycle_budget([image]))
+    await tb.settle(20000)
+    await tb.check(outcomes, [image])
+    await tb.clear_irq()
+
+    bad = tb.factory.make(20, 300)
+    bad.desc.k = 100
+    outcomes = await tb.run_jobs([bad])
+    expect_codes(outcomes, [jb.ERR_K])
+    good = tb.factory.make(20, 300)
+    tb.place(good)
+    head = tb.write_descriptors([good])
+    await tb.write_reg(jb.REG_RING_HEAD, head)
+    await ClockCycles(dut.clk, 1500)
+    await tb.check_registers()
+    outcomes = await resume_and_check(tb, [good])
+    expect_codes(outcomes, [0])
+
+
+@cocotb.test()
+async def test_doorbell_during_descriptor_read(dut):
+    """A second doorbell swept over the first descriptor read, from its AR to its data beat."""
+    tb = await start(dut, 15)
+    lite = LiteDriver(tb)
+
+    def descriptor_ar():
+        return (int(dut.m_axi_d_arvalid.value) and int(dut.m_axi_d_arready.value)
+                and int(dut.m_axi_d_arid.value) == 0)
+
+    def descriptor_r():
+        return (int(dut.m_axi_d_rvalid.value) and int(dut.m_axi_d_rready.value)
+                and int(dut.m_axi_d_rid.value) == 0)
+
+    inside = 0
+    for offset in range(1, 10):
+        images = [tb.factory.make(8, 128), tb.factory.make(9, 200)]
+        for image in images:
+            tb.place(image)
+        first = (tb.model.head + 1) % tb.model.slots
+        last = tb.write_descriptors(images)
+        ar_watch = cocotb.start_soon(first_cycle(dut, descriptor_ar, 2000))
+        r_watch = cocotb.start_soon(first_cycle(dut, descriptor_r, 2000))
+
+        await RisingEdge(dut.clk)
+        lite.drive_write(jb.REG_RING_HEAD, first)
+        doorbell = max((await lite.accept(write=True)).values())
+        while now_cycle() < doorbell + offset - 1:
+            await RisingEdge(dut.clk)
+        lite.drive_write(jb.REG_RING_HEAD, last)
+        second = max((await lite.accept(write=True)).values())
+        written, _ = await lite.responses(writes=2)
+        assert written == [tb.model.write(jb.REG_RING_HEAD, first), tb.model.write(jb.REG_RING_HEAD, last)]
+
+        read_at, data_at = await ar_watch, await r_watch
+        assert read_at is not None and data_at is not None, "the first descriptor was never read"
+        tb.log.info("second doorbell at %d, descriptor AR at %d and data at %d after the first doorbell",
+                    second - doorbell, read_at - doorbell, data_at - doorbell)
+        inside += read_at <= second <= data_at
+        outcomes = tb.model.run(tb.model_mem, tb.faults)
+        expect_codes(outcomes, [0, 0])
+        await tb.settle(tb.cycle_budget(images))
+        await tb.check(outcomes, images)
+        await tb.clear_irq()
+    assert inside, "no second doorbell landed between the descriptor read's AR and its data"
 
 
 # SHAPES
@@ -221,6 +421,24 @@ async def test_mixed_packings_queued(dut):
     expect_codes(outcomes, [0] * len(images))
 
 
+@cocotb.test()
+async def test_zero_middle_token(dut):
+    """Batch 3 at K = 1,000 with an all-zero middle token, per-row and per-group scales."""
+    tb = await start(dut, 37)
+    kinds = ["normal", "zero", "normal"]
+    images = [tb.factory.make(300, 1000, pk.PACK_2BIT, st.SCALE_ROW, batch=3, act_kinds=kinds),
+              tb.factory.make(100, 1000, pk.PACK_3OF4, st.SCALE_GROUP_MODE, batch=3, act_kinds=kinds)]
+    outcomes = await tb.run_jobs(images)
+    expect_codes(outcomes, [0, 0])
+    for image in images:
+        d = image.desc
+        raw = tb.mem.read(d.y_addr + d.y_stride, 2 * d.n)
+        middle = np.frombuffer(raw, dtype="<u2")
+        assert not np.any(middle & 0x7FFF), "an output of the all-zero token is not zero"
+        raw = tb.mem.read(d.y_addr, 2 * d.n)
+        assert np.any(np.frombuffer(raw, dtype="<u2") & 0x7FFF), "every output of token 0 is zero"
+
+
 # ERRORS
 
 async def resume_and_check(tb, images):
@@ -352,6 +570,60 @@ async def test_error_write_then_next_job(dut):
 
 
 @cocotb.test()
+async def test_error_last_tile_held(dut):
+    """A five-trit job whose only tile is its last: an illegal byte in row 255, then SLVERR on its last beat.
+
+    Nothing of the row block may be written, because the block waits for its
+    whole last tile.
+    """
+    tb = await start(dut, 53)
+    for fault in ("code", "slverr"):
+        image = tb.factory.make(256, 384, pk.PACK_5TRIT, st.SCALE_ROW)
+        d = image.desc
+        tiles = st.tile_layout(d.n, d.k, d.packing, d.scale)
+        assert len(tiles) == 1
+        tile = tiles[0]
+        if fault == "code":
+            beat, position = divmod(255 * tile.groups + 20, pk.GROUPS_PER_BEAT[pk.PACK_5TRIT])
+            offset = (tile.weight_start + beat) * 64 + 4 * position // 5
+            stream = bytearray(image.stream)
+            stream[offset] = 247
+            image.stream = bytes(stream)
+            want = (jb.ERR_W_CODE, d.w_addr + offset)
+        else:
+            want = (jb.ERR_W_READ, d.w_addr + 64 * (tile.end - 1))
+            tb.faults.w_read.add(want[1])
+        first = len(tb.monitor.writes)
+        outcomes = await tb.run_jobs([image])
+        expect_codes(outcomes, [want[0]])
+        assert outcomes[0].location == want[1] and not outcomes[0].blocks
+        written = output_writes(tb, first)
+        assert not written, f"{fault}: output bursts written before the error: {written[:4]}"
+        tb.faults.w_read.clear()
+        await tb.clear_irq()
+        await tb.write_reg(jb.REG_CTRL, 0x3)
+
+
+@cocotb.test()
+async def test_error_write_holds_next_block(dut):
+    """Write responses held 180 cycles and SLVERR on an output write of row block 0 of two.
+
+    Row block 1 is decoded long before row block 0's responses return, and
+    must never be written.
+    """
+    tb = await start(dut, 54, b_latency=180)
+    image = tb.factory.make(512, 128, pk.PACK_3OF4, st.SCALE_ROW)
+    d = image.desc
+    tb.faults.write.add(d.y_addr + 128)
+    outcomes = await tb.run_jobs([image])
+    expect_codes(outcomes, [jb.ERR_Y_WRITE])
+    low, high = d.y_addr + 512, d.y_addr + 1024
+    late = [(address, length) for address, length in output_writes(tb)
+            if address < high and address + 64 * (length + 1) > low]
+    assert not late, f"row block 1 written after row block 0 failed: {late[:4]}"
+
+
+@cocotb.test()
 async def test_error_first_in_order(dut):
     """Two errors in one job: the one earlier in the logical order is reported."""
     tb = await start(dut, 49)
@@ -421,6 +693,7 @@ async def test_reset_mid_job(dut):
     await ClockCycles(dut.clk, 3000)
     assert tb.wport.outstanding() > 0, "no weight burst outstanding at reset"
     await tb.reset()
+    assert not tb.reset_watch.violations, "; ".join(tb.reset_watch.violations[:5])
     for base, block in tb.mem.segs.items():
         tb.model_mem.write(base, block)
     await tb.check_registers()
@@ -428,6 +701,85 @@ async def test_reset_mid_job(dut):
     images = [tb.factory.make(100, 700)]
     outcomes = await tb.run_jobs(images)
     expect_codes(outcomes, [0])
+
+
+@cocotb.test()
+async def test_reset_mid_output_writes(dut):
+    """Reset inside an output write burst with write responses held, then a new job."""
+    tb = await start(dut, 55, b_latency=40)
+    image = tb.factory.make(4096, 128)
+    tb.place(image)
+    head = tb.write_descriptors([image])
+    await tb.write_reg(jb.REG_RING_HEAD, head)
+
+    def in_burst():
+        return len(output_writes(tb)) >= 3 and int(dut.m_axi_d_wvalid.value)
+
+    seen = await first_cycle(dut, in_burst, 40000)
+    assert seen is not None, "no output write burst under way"
+    samples = tb.reset_watch.low_samples
+    await tb.reset()
+    assert tb.reset_watch.low_samples > samples, "the reset watch never sampled rst_n low"
+    assert not tb.reset_watch.violations, "; ".join(tb.reset_watch.violations[:5])
+    for base, block in tb.mem.segs.items():
+        tb.model_mem.write(base, block)
+    await tb.check_registers()
+    await tb.setup_ring(RING_BASE, RING_SLOTS)
+    outcomes = await tb.run_jobs([tb.factory.make(300, 500)])
+    expect_codes(outcomes, [0])
+
+
+async def reset_then(tb, drive):
+    """Reset, and call drive in the first cycle after rst_n rises."""
+    dut = tb.dut
+    await Timer(CLOCK_NS / 4, unit="ns")
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 8)
+    dut.rst_n.value = 1
+    drive()
+    released = now_cycle() + 1
+    tb.model.reset()
+    tb.wport.flush()
+    return released
+
+
+@cocotb.test()
+async def test_reset_first_cycle_access(dut):
+    """A register write, a register read and a doorbell, each sent in the first cycle after rst_n rises."""
+    tb = Testbench(dut, 56)
+    await tb.reset()
+    lite = LiteDriver(tb)
+
+    released = await reset_then(tb, lambda: lite.drive_write(jb.REG_IRQ_ENABLE, 0x3))
+    result = await lite.finish(write=True)
+    tb.log.info("write sent at edge %d, accepted at %s", released, result["accepted"])
+    assert result["write"] == tb.model.write(jb.REG_IRQ_ENABLE, 0x3)
+    await tb.check_registers()
+
+    released = await reset_then(tb, lambda: lite.drive_read(jb.REG_ID))
+    result = await lite.finish(read=True)
+    tb.log.info("read sent at edge %d, accepted at %s", released, result["accepted"])
+    assert result["read"] == tb.model.read(jb.REG_ID), f"ID read {result['read']}"
+    await tb.check_registers()
+
+    # After reset the ring sits at address 0 with 65,536 slots, so the job goes in slot 0.
+    image = tb.factory.make(40, 300)
+    tb.place(image)
+    head = tb.write_descriptors([image])
+    released = await reset_then(tb, lambda: lite.drive_write(jb.REG_RING_HEAD, head))
+    result = await lite.finish(write=True)
+    tb.log.info("doorbell sent at edge %d, accepted at %s", released, result["accepted"])
+    assert result["write"] == tb.model.write(jb.REG_RING_HEAD, head)
+    await tb.check_registers()
+    await tb.write_reg(jb.REG_IRQ_ENABLE, 0x3)
+    await tb.write_reg(jb.REG_CTRL, 0x1)
+    outcomes = tb.model.run(tb.model_mem, tb.faults)
+    expect_codes(outcomes, [0])
+    await tb.wait_irq(tb.cycle_budget([image]))
+    await tb.settle(tb.cycle_budget([image]))
+    await tb.check(outcomes, [image])
+    assert tb.reset_watch.low_samples > 0
+    assert not tb.reset_watch.violations, "; ".join(tb.reset_watch.violations[:5])
 
 
 # TARGETS
@@ -438,18 +790,26 @@ async def test_target_port_busy(dut):
 
     The requirement asks for R beats on at least 90% of job cycles, doorbell to
     interrupt. The first descriptor and weight reads cost about 366 cycles, so
-    the stalls alone cap the figure near 87.8%.
+    the stalls alone cap the figure near 87.8%. A second job has each ID
+    withheld on 10% of cycles on its own, with beats of different IDs
+    interleaved.
     """
     tb = await start(dut, 71, w_stall=0.1, w_spread=0, w_shuffle=False)
-    image = tb.factory.make(2048, 2048, pk.PACK_5TRIT, st.SCALE_ROW)
-    outcomes = await tb.run_jobs([image])
-    expect_codes(outcomes, [0])
-    m = tb.measured
-    busy = m["beats"] / m["cycles"]
-    ceiling = 0.9 * (m["cycles"] - 366) / m["cycles"]
-    tb.log.info("port busy %.4f over %d job cycles, %d beats, %d stall cycles, %d engine-caused idle, ceiling %.4f",
-                busy, m["cycles"], m["beats"], m["stalls"], m["starved"], ceiling)
-    assert busy >= 0.90, f"weight port busy {busy:.4f} of job cycles, target 0.90"
+    figures = []
+    for name, per_id in (("port_busy", False), ("port_busy_stalls_per_id", True)):
+        tb.wport.stall_per_id = tb.wport.shuffle = per_id
+        image = tb.factory.make(2048, 2048, pk.PACK_5TRIT, st.SCALE_ROW)
+        outcomes = await tb.run_jobs([image])
+        expect_codes(outcomes, [0])
+        await tb.clear_irq()
+        m = tb.measured
+        busy = m["beats"] / m["cycles"]
+        tb.log.info("%s: %d job cycles, %d beats, %d stall cycles, %d engine-caused idle",
+                    name, m["cycles"], m["beats"], m["stalls"], m["starved"])
+        report_target(name, f"{100 * busy:.1f}% of job cycles carry an R beat", ">= 90%")
+        figures.append((name, busy))
+    missed = [f"{name} {100 * busy:.1f}%" for name, busy in figures if busy < 0.90]
+    assert not missed, f"weight port busy below 90% of job cycles: {', '.join(missed)}"
 
 
 @cocotb.test()
@@ -489,8 +849,70 @@ async def test_target_batch8(dut):
     ratio = cycles[1] / (8 * cycles[0])
     tb.log.info("batch 1: %d cycles, batch 8: %d cycles, per token %.3f of batch 1, weight beats %s",
                 cycles[0], cycles[1], ratio, beats)
+    report_target("batch8", f"{ratio:.3f} times the batch-1 job cycles per token", "<= 1.15")
     assert beats[0] == beats[1], f"weight beats differ: {beats}"
     assert ratio <= 1.15, f"batch 8 per-token cycles are {ratio:.3f} times batch 1, target 1.15"
+
+
+def lane_rows(image):
+    d = image.desc
+    return [groups for tile in st.tile_layout(d.n, d.k, d.packing, d.scale) for groups in st.lane_row_groups(tile)]
+
+
+def array_monitor(tb):
+    array = ArrayMonitor(tb.dut)
+    assert array.present, f"dut.u_lut.{ArrayMonitor.SIGNAL} is missing, so lookups cannot be counted"
+    assert tb.config.lanes == 96, f"lane rows are counted for 96 lanes, the build has {tb.config.lanes}"
+    return array
+
+
+@cocotb.test()
+async def test_target_array_use(dut):
+    """Three-of-four batch 1 at K = N = 2,048, 180-cycle latency, no stalls: lookups per job cycle."""
+    tb = await start(dut, 74, w_stall=0.0, w_spread=0, w_shuffle=False)
+    array = array_monitor(tb)
+    image = tb.factory.make(2048, 2048, pk.PACK_3OF4, st.SCALE_ROW)
+    outcomes = await tb.run_jobs([image])
+    expect_codes(outcomes, [0])
+    groups = lane_rows(image)
+    assert len(array.entries) == len(groups), \
+        f"{len(array.entries)} lane rows entered the array, the model's tiles have {len(groups)}"
+    cycles = tb.measured["cycles"]
+    figure = sum(groups) / cycles
+    tb.log.info("%d lookups in %d lane rows over %d job cycles, lane rows spread over %d cycles",
+                sum(groups), len(groups), cycles, array.entries[-1] - array.entries[0] + 1)
+    report_target("array_use", f"{figure:.1f} lookups per job cycle", ">= 86")
+    assert figure >= 86, f"array averages {figure:.1f} lookups per job cycle, target 86"
+
+
+@cocotb.test()
+async def test_target_packing_change(dut):
+    """Seven queued target-shape jobs whose packings run through every ordered pair of packings.
+
+    Idle cycles are counted between the last lane row of one job and the first
+    of the next.
+    """
+    tb = await start(dut, 75, w_stall=0.0, w_spread=0, w_shuffle=False)
+    array = array_monitor(tb)
+    order = [pk.PACK_2BIT, pk.PACK_5TRIT, pk.PACK_3OF4, pk.PACK_2BIT, pk.PACK_3OF4, pk.PACK_5TRIT, pk.PACK_2BIT]
+    images = [tb.factory.make(2048, 2048, packing, st.SCALE_ROW) for packing in order]
+    outcomes = await tb.run_jobs(images)
+    expect_codes(outcomes, [0] * len(images))
+    counts = [len(lane_rows(image)) for image in images]
+    assert len(array.entries) == sum(counts), \
+        f"{len(array.entries)} lane rows entered the array, the model's tiles have {sum(counts)}"
+    gaps = []
+    end = 0
+    for i in range(len(images) - 1):
+        end += counts[i]
+        idle = array.entries[end] - array.entries[end - 1] - 1
+        pair = f"{pk.PACKING_NAMES[order[i]]} to {pk.PACKING_NAMES[order[i + 1]]}"
+        tb.log.info("%s: %d cycles without a lane row between the jobs", pair, idle)
+        gaps.append((idle, pair))
+    worst, pair = max(gaps)
+    report_target("packing_change", f"{worst} idle cycles at worst ({pair})", "<= 64")
+    over = [f"{pair} {idle}" for idle, pair in gaps if idle > 64]
+    assert not over, f"more than 64 idle cycles at a packing change: {', '.join(over)}"
 
 
 # LONG RUNS

@@ -24,10 +24,13 @@ class WeightPort:
     order, and the beat sent in a cycle is picked at random among IDs whose
     head burst is ready, so different IDs reorder and interleave. With spread
     set, ID i waits spread * i extra cycles, which reorders bursts even without
-    random picking. RVALID is withheld on a stall fraction of cycles.
+    random picking. RVALID is withheld on a stall fraction of cycles, or with
+    stall_per_id set, each ID is withheld on that fraction of cycles on its own
+    and a beat goes out whenever one ready ID is not withheld.
     """
 
-    def __init__(self, dut, mem, rng, latency=180, stall=0.1, spread=8, shuffle=True, ar_gap=0.0):
+    def __init__(self, dut, mem, rng, latency=180, stall=0.1, spread=8, shuffle=True, ar_gap=0.0,
+                 stall_per_id=False):
         self.dut = dut
         self.mem = mem
         self.rng = rng
@@ -36,6 +39,7 @@ class WeightPort:
         self.spread = spread
         self.shuffle = shuffle
         self.ar_gap = ar_gap
+        self.stall_per_id = stall_per_id
         self.faults = set()
         self.queues = collections.defaultdict(collections.deque)
         self.cycle = 0
@@ -103,8 +107,9 @@ class WeightPort:
         if first >> 10 != last >> 10:
             self.violations.append(f"AR {address:#x} len {length}: crosses a 1 KiB boundary")
 
-    def _pick(self):
-        ready = [rid for rid, q in self.queues.items() if q and q[0].ready_at <= self.cycle]
+    def _pick(self, withheld=()):
+        ready = [rid for rid, q in self.queues.items()
+                 if q and q[0].ready_at <= self.cycle and rid not in withheld]
         if not ready:
             return None
         if self.shuffle:
@@ -148,7 +153,16 @@ class WeightPort:
             dut.m_axi_w_arready.value = int(self.rng.random() >= self.ar_gap)
             self.last_stalled = False
             self.last_starved = False
-            if self.current is None:
+            if self.current is None and self.stall_per_id:
+                withheld = {rid for rid in range(4) if self.rng.random() < self.stall}
+                rid = self._pick(withheld)
+                if rid is not None:
+                    self.current = self.queues[rid][0]
+                elif self._pick() is not None:
+                    self.last_stalled = True
+                else:
+                    self.last_starved = True
+            elif self.current is None:
                 if self.rng.random() < self.stall:
                     self.last_stalled = True
                 else:

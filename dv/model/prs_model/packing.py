@@ -45,6 +45,13 @@ def three_of_four_code(trits):
     return code
 
 
+# code of each group pattern sum((t + 1) * 3^j), -1 where the group has no single zero
+THREE_OF_FOUR_CODES = np.full(81, -1, dtype=np.int64)
+for _code in range(32):
+    THREE_OF_FOUR_CODES[int(((THREE_OF_FOUR_TABLE[_code].astype(np.int64) + 1) * [1, 3, 9, 27]).sum())] = \
+        three_of_four_code(THREE_OF_FOUR_TABLE[_code])
+
+
 # FIVE-TRIT BYTE TABLE
 
 FIVE_TRIT_TABLE = np.zeros((256, 5), dtype=np.int8)
@@ -101,8 +108,10 @@ def encode_groups(groups, packing, rng=None, junk_padding=True):
 
     assert packing == PACK_3OF4
     codes = np.zeros(beats * per_beat, dtype=np.uint64)
-    for i in range(count):
-        codes[i] = three_of_four_code(groups[i])
+    patterns = ((groups.astype(np.int64) + 1) * POW3[:4]).sum(axis=1)
+    found = THREE_OF_FOUR_CODES[patterns]
+    assert (found >= 0).all(), "three-of-four group needs exactly one zero"
+    codes[:count] = found.astype(np.uint64)
     if pad_count:
         codes[count:] = rng.integers(0, 32, size=pad_count).astype(np.uint64)
     codes = codes.reshape(beats * 8, WORD_CODES)

@@ -115,6 +115,17 @@ def layout_beats(tiles):
     return tiles[-1].end if tiles else 0
 
 
+def lane_row_groups(tile):
+    """Groups carried by each lane row of a decoded tile at 96 lanes, in order.
+
+    A tile with G above 32 has one lane row per row. A narrower tile packs
+    three rows into a lane row, so its last lane row may carry one or two.
+    """
+    if tile.groups > 32:
+        return [tile.groups] * tile.rows
+    return [tile.groups * min(3, tile.rows - 3 * m) for m in range(ceil_div(tile.rows, 3))]
+
+
 # ENCODE
 
 def encode_scales(values, rng, junk_padding=True):
