@@ -78,7 +78,7 @@ def main():
     (ROOT / "build").mkdir(exist_ok=True)
 
     tests = dict(pair.split("=", 1) for pair in args.test)
-    existing = list(csv.DictReader(TABLE.open(), delimiter="\t")) if TABLE.exists() else []
+    existing = list(csv.DictReader((line for line in TABLE.open() if not line.startswith("#")), delimiter="\t")) if TABLE.exists() else []
     taken = {(row["file"], int(row["line"])) for row in existing}
     pool = [row for row in shuffled(candidates(args.units), args.seed)
             if (row[1], row[2]) not in taken]
@@ -98,6 +98,8 @@ def main():
     with TABLE.open("a", newline="") as handle:
         writer = csv.DictWriter(handle, FIELDS, delimiter="\t")
         if not existing:
+            handle.write("# Deliberate test bugs. Each row is applied to a copy of the RTL by "
+                         "dv/mutants/run.py, never to the product.\n")
             writer.writeheader()
         for offset, (unit, path, line, kind, old, new) in enumerate(drawn):
             writer.writerow({"id": f"M{next_id + offset:02d}", "unit": unit, "file": path,

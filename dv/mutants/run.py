@@ -74,7 +74,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
-    rows = list(csv.DictReader(TABLE.open(), delimiter="\t"))
+    rows = list(csv.DictReader((line for line in TABLE.open() if not line.startswith("#")), delimiter="\t"))
     if args.units:
         rows = [row for row in rows if row["unit"] in args.units]
     if not rows:
