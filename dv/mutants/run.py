@@ -54,7 +54,9 @@ def run(row, timeout):
 
     test_dir, _, test_filter = row["test"].partition(":")
     command = ["make", "-C", test_dir]
-    if test_filter:
+    if test_filter and test_dir == "dv/tb":
+        command.append(f"TESTS={test_filter}")
+    elif test_filter:
         command.append(f"COCOTB_TEST_FILTER={test_filter}")
     try:
         done = subprocess.run(command, cwd=work, capture_output=True, text=True,
