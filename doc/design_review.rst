@@ -23,7 +23,7 @@ repository, or says that none does yet.
      - high
      - The table builder writes each group of a packed tile into lanes g,
        g + 32 and g + 64 in the same cycle.
-     - not yet covered
+     - ``test_gemv_two_bit_2048``, ``test_k_range`` (K = 2,000) and ``test_batch`` in ``make test``. The bound assertion on table ownership is not written yet.
    * - DR-02
      - absmax = 1.0078125 and x = absmax / 2 give an exact product of
        63.4999995 that rounds to 63.5 in FP32, so q depended on the
@@ -31,7 +31,7 @@ repository, or says that none does yet.
      - high
      - q is the exact product rounded once, half to even. inv keeps an
        integer exponent.
-     - not yet covered
+     - ``test_activation_directed`` (top level), ``test_tie_case`` and ``test_absmax_range`` (activation unit testbench)
    * - DR-03
      - Per-group terms 127 * 2^19, 1 and -127 * 2^19 summed to 0 in FP32
        against a reference of about 1, and a result of 2^-127 was flushed
@@ -39,42 +39,42 @@ repository, or says that none does yet.
      - high
      - Compensated two-sum accumulation in ascending K with a widened
        exponent, and gradual underflow in the BF16 rounding.
-     - not yet covered
+     - ``test_directed_group`` and ``test_random_group_cancel`` (dequantize unit testbench), ``test_scale_per_group`` (top level)
    * - DR-04
      - At LANES = 24 the plan cut slices differently, so the layout netlist
        read a LANES = 96 stream wrongly.
      - high
      - Tiles and stream format are the same for every LANES. The narrow
        array makes four quarter passes per tile and token.
-     - not yet covered
+     - ``make test-top-l24``, the top-level smoke suite at LANES = 24 on the same model and images. No routed netlist yet.
    * - DR-05
      - K = 16,448 and K = 1,000 were rejected because the plan required a
        multiple of 128.
      - high
      - Any K from 128 to 32,768. Rows pad to a whole group, q is forced to
        zero past K, the last scale group may be short.
-     - not yet covered
+     - ``test_k_range`` (K = 128, 129, 1,000, 2,000, 16,448); K = 32,768 only under ``PRS_LONG=1``
    * - DR-06
      - A job with B * K = 65,536 aborted by an illegal byte never freed its
        scratchpad space, so the next job waited forever.
      - high
      - An error drains the issued AXI traffic and then clears every unit's
        control state before the error record is written.
-     - not yet covered
+     - ``test_error_abort_frees_scratchpad``
    * - DR-07
      - SLVERR on the last write response of job j arrived after job j + 1
        had written outputs.
      - high
      - Row blocks are committed one at a time in order across jobs, each
        after the previous one's responses.
-     - not yet covered
+     - ``test_error_write_then_next_job``
    * - DR-08
      - The reported error depended on timing, for example SLVERR on one beat
        against an illegal code earlier in the same burst.
      - high
      - RRESP is kept per beat and the decoder checks in stream order, so the
        first error in the job's logical order is reported.
-     - not yet covered
+     - ``test_error_first_in_order``, ``test_error_weight_slverr``
    * - DR-09
      - With RVALID withheld on 10 % of cycles the port cannot be busy on 90 %
        of job cycles, and the plan also idled the port while the first
@@ -83,20 +83,20 @@ repository, or says that none does yet.
      - Every tile goes through the tile buffer with the first pass following
        the writer. The target stands and the measured figure is reported
        with the engine-caused idle count.
-     - not yet covered
+     - ``test_target_port_busy`` and ``test_port_engine_idle``, both failing and listed as known issues
    * - DR-10
      - The LANES = 24 layout was near 48,000 cells plus an enable mux on
        every table flop.
      - medium
      - Table banks are clock-gated per lane and bank.
-     - not yet covered
+     - ``make synth`` cell report at LANES = 96. LANES = 24 has only unit-level synthesis of the array so far.
    * - DR-11
      - A batch-1 job after a batch-8 job waited for a whole tile before its
        first pass.
      - medium
      - The first pass follows the writer, and the next job's absmax pass
        needs no scratchpad space.
-     - not yet covered
+     - ``test_target_packing_change`` for every ordered pair of packings. Batch changes between jobs are not measured yet.
    * - DR-12
      - The plan used 1R1W RAMs that the platform does not offer at a useful
        size.
@@ -104,7 +104,7 @@ repository, or says that none does yet.
      - Every RAM is single-port. The reorder buffer and tile buffer use
        parity banks with a write skid, and accumulators hold eight rows of
        one token per word.
-     - not yet covered
+     - ``make synth`` memory report (no memory over 4,096 bits left in flops), ``make model`` (both Murphi models include the write skid)
    * - DR-13
      - Build R per-group sums: a residual makes P_0 = 56,896 + 2^-9, which
        rounds to 56,896 before the two-sum, so a later P_1 = -56,896 cancels
@@ -120,11 +120,11 @@ repository, or says that none does yet.
      - high
      - A row block is committed only after the decoder has accepted its
        whole last tile without error.
-     - not yet covered
+     - ``test_error_last_tile_held``
    * - DR-15
      - K = 128, N = 512 with slow write responses: row block 1 was written
        before SLVERR on row block 0 came back.
      - high
      - A row block is committed only after every write response of the
        previous row block came back OKAY.
-     - not yet covered
+     - ``test_error_write_holds_next_block``
