@@ -11,7 +11,7 @@ for model in "$root"/model/*.m; do
   rumur "$model" --output "$work/$name.c"
   cc -O2 -mcx16 -o "$work/$name" "$work/$name.c" -lpthread
   if timeout 300 "$work/$name" > "$work/$name.log" 2>&1; then
-    echo "model $name: $(grep -E 'states|rules fired' "$work/$name.log" | tr '\n' ' ')"
+    echo "model $name: $(grep -E '^[[:space:]]*[0-9]+ states' "$work/$name.log" | tail -1 | tr -d "\t")"
   else
     echo "model $name: FAILED (see $work/$name.log)"
     tail -20 "$work/$name.log"
