@@ -220,7 +220,11 @@ banks, one for even and one for odd lane rows. The decoder writes a tile into
 the half its tile command was given, through a two-entry write queue. The
 queue head is written when no read uses its bank in that cycle, because a read
 always wins. The first pass of a tile reads a lane row only after it has
-reached the RAM, and every later pass replays the whole tile.
+reached the RAM, and every later pass replays the whole tile. A lane row may
+enter the array in the cycle its write lands, since its read comes a cycle
+later. The first pass then follows the writer at one lane row per cycle. Had
+it waited a further cycle, the read two rows behind the writer would take the
+write's bank every third cycle.
 
 These rules were checked with a cycle-by-cycle model of the buffer (tiles of
 up to four lane rows, three passes, both halves) and are needed for it to
@@ -233,6 +237,28 @@ pass:
   cycle after that lane row entered, so the next tile cannot be written under
   the read.
 
+
+Reorder buffer
+~~~~~~~~~~~~~~
+
+Burst k of the weight stream takes ID k mod 4 and reorder slot k mod 16, and
+is issued only when that slot has drained, so each ID's queue reduces to a
+lap count. R beats are written at (slot, beat) through two beat-parity banks
+with a two-entry skid each, and the drain reads the head slot in issue order.
+The weight fetch counts the beats of each burst itself. RLAST is only checked
+by an assertion. ``prs_wf_idle`` means that no burst is outstanding on the
+port. It is registered, so it follows the last beat by one cycle. A flush
+does not wait for the drain, and beats not yet drained are discarded.
+
+A Murphi model of this protocol (2 IDs, 4 slots, bursts of 1 or 2 beats,
+responses of different IDs interleaved beat by beat, an error response, a
+flush and a reset that also resets the memory side) explores 429,216 states
+without error or deadlock under ``make model``. It leaves out the bank skid
+timing, which the cycle model of the tile buffer covers for the same bank
+structure, and the data values, which it tracks as beat identities.
+
+The tile buffer model explores 16,033 states under ``make model``. It leaves
+out flush and reset.
 
 Quarter passes (LANES = 24)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
