@@ -152,10 +152,6 @@ ruleset tc_offer : boolean; tc_lrows : LrowsT; dec_offer : boolean; go : boolean
       read_bank := 0;
     end;
 
-    -- reader entry, on the pre-write count
-    wrote_now := halves[r_half].wrote;
-    enter := go & halves[r_half].loaded & r_row < wrote_now;
-
     -- queue head goes to its bank unless the read holds it
     if wq_cnt > 0 then
       head := wq[0];
@@ -174,6 +170,10 @@ ruleset tc_offer : boolean; tc_lrows : LrowsT; dec_offer : boolean; go : boolean
         wq_cnt := wq_cnt - 1;
       end;
     end;
+
+    -- reader entry, counting a lane row whose write lands this cycle
+    wrote_now := halves[r_half].wrote;
+    enter := go & halves[r_half].loaded & r_row < wrote_now;
 
     -- decoder to writer
     take_lr := dec_valid & lr_ready;

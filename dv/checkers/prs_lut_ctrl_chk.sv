@@ -13,6 +13,8 @@ module prs_lut_ctrl_chk #(
     input wire             prs_dec_lr_valid,
     input wire             prs_lut_lr_ready,
     input wire             prs_lut_wr_push,
+    input wire             prs_lut_wr_done,
+    input wire             prs_lut_wr_done_half,
     input wire             prs_lut_rd_valid_s1,
     input wire             prs_lut_rd_half_s1,
     input wire             prs_tbl_tdone,
@@ -22,6 +24,7 @@ module prs_lut_ctrl_chk #(
     input wire [      1:0] half_filled,
     input wire             accept_half,
     input wire             write_half,
+    input wire             read_half,
     input wire [ROW_W-1:0] read_row,
     input wire [      1:0] read_quarter,
     input wire [CNT_W-1:0] wrote_read_half,
@@ -48,9 +51,12 @@ module prs_lut_ctrl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       prs_lut_rd_valid_s1 |-> half_loaded[prs_lut_rd_half_s1]);
 
+  // A lane row enters at the earliest in the cycle its write lands.
   a_read_after_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      enter |-> ({1'b0, read_row} < wrote_read_half));
+      enter |-> ({1'b0, read_row} < wrote_read_half)
+             || (prs_lut_wr_done && (prs_lut_wr_done_half == read_half)
+                 && ({1'b0, read_row} == wrote_read_half)));
 
   a_filled_is_loaded :
   assert property (@(posedge clk) disable iff (!rst_n) (half_filled & ~half_loaded) == 2'b00);
@@ -134,6 +140,8 @@ bind prs_lut_ctrl prs_lut_ctrl_chk #(
     .prs_dec_lr_valid    (prs_dec_lr_valid),
     .prs_lut_lr_ready    (prs_lut_lr_ready),
     .prs_lut_wr_push     (prs_lut_wr_push),
+    .prs_lut_wr_done     (prs_lut_wr_done),
+    .prs_lut_wr_done_half(prs_lut_wr_done_half),
     .prs_lut_rd_valid_s1 (prs_lut_rd_valid_s1),
     .prs_lut_rd_half_s1  (prs_lut_rd_half_s1),
     .prs_tbl_tdone       (prs_tbl_tdone),
@@ -143,6 +151,7 @@ bind prs_lut_ctrl prs_lut_ctrl_chk #(
     .half_filled         (half_filled),
     .accept_half         (accept_half),
     .write_half          (write_half),
+    .read_half           (read_half),
     .read_row            (read_row),
     .read_quarter        (read_quarter),
     .wrote_read_half     (half_wrote[read_half]),

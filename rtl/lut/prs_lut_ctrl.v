@@ -217,7 +217,13 @@ module prs_lut_ctrl #(
                 && !(write_a && port_busy[WRITE_AT])
                 && !(write_b && port_busy[WRITE_AT+1]);
 
-  wire row_written = ({1'b0, read_row} < half_wrote[read_half]);
+  // A lane row may enter in the cycle its write reaches the RAM, because its
+  // read follows one cycle later. The first pass then keeps pace with the
+  // writer instead of colliding with it on a bank every third cycle.
+  wire [CNT_W-1:0] read_wrote = half_wrote[read_half];
+  wire row_landing = prs_lut_wr_done && (prs_lut_wr_done_half == read_half)
+                  && ({1'b0, read_row} == read_wrote);
+  wire row_written = ({1'b0, read_row} < read_wrote) || row_landing;
   wire table_ok = !first_row || (tables_ready != {TBL_W{1'b0}});
   wire credit_ok = !emit || (credits != {CREDIT_W{1'b0}});
 
