@@ -47,8 +47,9 @@ top-level tests (build D, `LANES` = 96):
   commit rule that holds a row block's writes until its last tile is checked
   and the previous block is acknowledged.
 
-Build R (affine ternary with residuals) and the 24-lane layout configuration
-are not built yet.
+The layout configuration with 24 lookups per cycle (`LANES` = 24) runs the
+same streams in four quarter passes per tile and passes the top-level smoke
+subset. Build R (affine ternary with residuals) is not built yet.
 
 ## Running
 
@@ -83,4 +84,57 @@ make lint elab test
 
 ## Measured results
 
+Every figure below is measured by the testbench from port and internal
+signals (doorbell write to interrupt), not by counters in the design. The
+target figures are the requirement's.
+
+| Figure | Target | Measured | Measured by |
+|---|---|---|---|
+| Weight port busy, five-trit, K = N = 2,048, read latency 180, RVALID withheld on 10 % of cycles | at least 90 % of job cycles | 88.5 % | `make test` (`test_target_port_busy`) |
+| The same with the stalls applied per ID and beats of different IDs interleaved | at least 90 % | 96.6 % | `make test` (`test_target_port_busy`) |
+| Port cycles left idle by the engine after the first beat | 0 | 0 in order, 103 with IDs reordered | `make test` (`test_port_engine_idle`) |
+| Array use, three-of-four, K = N = 2,048, read latency 180 | at least 86 of 96 lookups per cycle | 91.8 | `make test` (`test_target_array_use`) |
+| Batch 8 against batch 1, three-of-four, same shape | at most 1.15 times the cycles per token, same weight beats | 0.964 | `make test` (`test_target_batch8`) |
+| Idle array cycles at a packing change, every ordered pair | at most 64 | 20 | `make test` (`test_target_packing_change`) |
+| Full-size synthesis, LANES = 96, ASAP7 WC, 575 MHz | no negative setup slack | +98.2 ps, 675,506 instances, 27 SRAM macros | `make synth` (`doc/synthesis.rst`) |
+
+The weight port figure cannot reach 90 % under these stalls, because the
+descriptor and first weight reads take about 366 cycles before the first beat
+and one cycle in ten is withheld after it. The requirement's target stands and
+the shortfall is listed below.
+
 ## Known issues
+
+- The weight port busy target (90 %) is missed with RVALID withheld on 10 % of
+  cycles (88.5 %, `test_target_port_busy`).
+- With responses reordered across IDs the engine leaves the port idle for 103
+  cycles per job (`test_port_engine_idle`). The decoder takes every beat
+  offered then, so the likely cause is the reorder buffer's in-order drain
+  holding slots, which has not been confirmed.
+- Build R (affine ternary with residuals) is not built. The correction unit,
+  its numerics and the build R tests are missing, and `BUILD_R = 1` does not
+  elaborate.
+- There is no `make pnr` target and no routed layout yet, so no gate-level
+  test and no hold sign-off. `make synth` reports hold before placement but
+  does not judge it.
+- Area: the dequantize unit is about 102,000 instances and the 24-lane array
+  alone about 87,000, above the roughly 60,000 cells aimed at for the layout
+  configuration.
+- The AXI4-Lite ready outputs of the register block depend combinationally on
+  the other channel's inputs (`s_axil_rready` to `s_axil_arready`), which is
+  the tightest path before placement.
+- The weight fetch proof in `make formal` is bounded at depth 17, which does
+  not reach the reuse of a reorder slot. An unbounded proof did not converge.
+- `make coverage` has only run on part of the top-level suite (95.2 % of lines
+  and 97.2 % of branches over 25 tests). Coverage, formal and mutants are not
+  yet part of CI.
+- The planted test bugs of the sequencer and table builder are caught only by
+  top-level tests, so they run under `make mutants` and not in `make test`.
+- At LANES = 24, `test_error_weight_slverr` sees 14 bursts outstanding when the
+  faulted beat returns instead of the 16 it expects, and the target
+  measurements have not been taken at that width. The 24-lane suite in
+  `make test` is a smoke subset.
+- The bound checkers are built with `-Wno-fatal` because several still give
+  width warnings under `-Wall`.
+- CI takes about half an hour, above the ten minutes aimed at, mostly in
+  Verilator builds of the whole block at both array widths.
