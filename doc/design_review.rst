@@ -23,7 +23,7 @@ repository, or says that none does yet.
      - high
      - The table builder writes each group of a packed tile into lanes g,
        g + 32 and g + 64 in the same cycle.
-     - ``test_gemv_two_bit_2048``, ``test_k_range`` (K = 2,000) and ``test_batch`` in ``make test``. The bound assertion on table ownership is not written yet.
+     - ``test_gemv_two_bit_2048``, ``test_k_range`` (K = 2,000) and ``test_batch`` in ``make test``, with the bound assertion ``a_table_complete`` (every lane of a table bank rewritten before the bank is handed to the array), which fires when the replicated writes are dropped.
    * - DR-02
      - absmax = 1.0078125 and x = absmax / 2 give an exact product of
        63.4999995 that rounds to 63.5 in FP32, so q depended on the

@@ -1,3 +1,73 @@
+Verification
+============
+
+We verify the block at two levels. The top-level suite (``dv/tb``) drives
+``prs_top`` through its ports with cocotb on Verilator: an AXI4-Lite master on
+the registers, an AXI4 RAM on the data port and, on the weight port, a shim
+that adds read latency, withheld RVALID cycles and reordering across IDs. Every
+job is checked against the transaction model (``dv/model/prs_model``), which
+is written from the interface specification, and every output is also checked
+to lie within one BF16 ulp of an independent float64 reference. The checks
+cover the whole memory image, the completion records, every register and the
+interrupt line. Runs start from random initial state with the bound checkers
+of ``dv/checkers`` enabled, on fixed seeds.
+
+Unit testbenches (``dv/unit``) exist for the weight fetch, the decoder, the
+activation unit, the array and dequantize. The sequencer and the table builder
+are tested at the top level only.
+
+Test plan
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Area
+     - Tests
+   * - Main path
+     - ``test_gemv_two_bit_2048``, ``test_k_range``, ``test_n_range``,
+       ``test_five_trit``, ``test_three_of_four``, ``test_scale_per_tensor``,
+       ``test_scale_per_group``, ``test_batch``, ``test_zero_middle_token``,
+       and at both ends of the ranges ``test_long_range_ends``
+       (``PRS_LONG=1``)
+   * - Job flow
+     - ``test_mixed_packings_queued``, ``test_ring_wrap``,
+       ``test_fence_chain``, ``test_backpressure``
+   * - Activations
+     - ``test_activation_corners``, ``test_activation_directed``, and the
+       activation unit's ``test_tie_case`` and ``test_absmax_range``
+   * - Registers
+     - ``test_registers``, ``test_registers_same_cycle``,
+       ``test_irq_clear_meets_set``, ``test_resume_not_halted``,
+       ``test_doorbell_during_descriptor_read``, ``test_error_ring_access``
+   * - Errors
+     - ``test_error_illegal_code``, ``test_error_descriptor_field``,
+       ``test_error_weight_slverr``, ``test_error_stream_length``,
+       ``test_error_activation``, ``test_error_output_write``,
+       ``test_error_abort_frees_scratchpad``,
+       ``test_error_write_then_next_job``, ``test_error_last_tile_held``,
+       ``test_error_write_holds_next_block``, ``test_error_first_in_order``
+   * - Reset
+     - ``test_reset_mid_job``, ``test_reset_mid_output_writes``,
+       ``test_reset_first_cycle_access``
+   * - Targets
+     - ``test_target_port_busy``, ``test_port_engine_idle``,
+       ``test_target_array_use``, ``test_target_batch8``,
+       ``test_target_packing_change``
+   * - 24 lanes
+     - ``make test-top-l24``: the main path tests above at ``LANES`` = 24
+   * - Invariants
+     - the decoder's ``invariant_codes`` (all 243 legal and 13 illegal
+       bytes, all 32 three-of-four codes, all two-bit codes),
+       ``make formal`` (no weight beat lost, duplicated or reordered, bounded),
+       ``make model`` (reorder and tile buffer protocols)
+
+Planned, not yet written, because build R is not built: the build R per-group
+cancellation case of the design review (residuals +448 at index 0, +2^-9 at
+index 1 and -448 at index 128 of a K = 256 row with unit scales, expected
+output about 0.002), the accumulator worst case at K = 32,768, and the
+residual index in the padded tail.
+
 Coverage
 --------
 

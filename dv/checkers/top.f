@@ -1,0 +1,1 @@
+dv/checkers/prs_lut_fresh_chk.sv
