@@ -136,5 +136,6 @@ the shortfall is listed below.
   `make test` is a smoke subset.
 - The bound checkers are built with `-Wno-fatal` because several still give
   width warnings under `-Wall`.
-- CI takes about half an hour, above the ten minutes aimed at, mostly in
-  Verilator builds of the whole block at both array widths.
+- `.ci/run` took 26 minutes on the development machine, above the ten minutes
+  aimed at, mostly in Verilator builds of the whole block at both array
+  widths.
