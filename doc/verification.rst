@@ -175,3 +175,240 @@ The checkers declare six cover properties. Every one was hit in the 25 tests:
 
 No test plan with its own list of cover points exists yet, so these six are
 the only cover points measured.
+
+Planted test bugs
+-----------------
+
+The planted test bugs are deliberate one-line faults in the RTL, kept in
+``dv/mutants/mutants.tsv`` as old text, new text and the test that must catch
+them. ``make mutants`` runs ``dv/mutants/run.py``, which applies each row to a
+copy of the tree under ``build/mutants/<id>`` and runs the row's test in that
+copy. The product RTL is never changed. A row is killed when its test fails,
+through a scoreboard check, a bound assertion or the testbench's cycle
+watchdog. A build error or a wall-clock time-out is not a kill. The rows of
+``seq`` and ``tbl`` name a top-level test, so each of them rebuilds the whole
+top.
+
+The rows of the units with their own testbench were run with ``--units wf dec
+act lut dq --jobs 2``. The ``seq`` and ``tbl`` rows were run on copies made the
+same way, first against the row's test and, where that missed, against the
+other top-level tests in the same build, without the ``test_target_*``,
+``test_port_*`` and ``test_long_*`` tests. Rows marked "not run yet" have no
+result. No row left the table, because every row that ran built and every line
+was found.
+
+.. list-table:: ``make mutants``
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Kind
+     - Outcome
+     - Catching test
+   * - M01
+     - ``seq``
+     - control
+     - killed
+     - ``dv/tb:test_gemv_two_bit_2048``
+   * - M02
+     - ``wf``
+     - control
+     - killed
+     - ``dv/unit/wf``
+   * - M03
+     - ``dec``
+     - control
+     - killed
+     - ``dv/unit/dec``
+   * - M04
+     - ``act``
+     - control
+     - killed
+     - ``dv/unit/act``
+   * - M05
+     - ``tbl``
+     - control
+     - survived, equivalent by argument
+     - none
+   * - M06
+     - ``lut``
+     - control
+     - killed
+     - ``dv/unit/lut``
+   * - M07
+     - ``dq``
+     - control
+     - killed
+     - ``dv/unit/dq``
+   * - M08
+     - ``seq``
+     - control
+     - killed
+     - ``dv/tb:test_k_range``
+   * - M09
+     - ``wf``
+     - control
+     - killed
+     - ``dv/unit/wf``
+   * - M10
+     - ``dec``
+     - control
+     - killed
+     - ``dv/unit/dec``
+   * - M11
+     - ``act``
+     - control
+     - survived, equivalent at the status port by argument
+     - none
+   * - M12
+     - ``tbl``
+     - control
+     - survived, equivalent by argument
+     - ``dv/tb:test_gemv_two_bit_2048``
+   * - M13
+     - ``lut``
+     - control
+     - killed
+     - ``dv/unit/lut``
+   * - M14
+     - ``dq``
+     - control
+     - killed
+     - ``dv/unit/dq``
+   * - M15
+     - ``seq``
+     - control
+     - killed
+     - ``dv/tb:test_error_ring_access``
+   * - M16
+     - ``seq``
+     - datapath
+     - killed
+     - ``dv/tb:test_gemv_two_bit_2048``
+   * - M17
+     - ``wf``
+     - datapath
+     - killed
+     - ``dv/unit/wf``
+   * - M18
+     - ``dec``
+     - datapath
+     - killed
+     - ``dv/unit/dec``
+   * - M19
+     - ``act``
+     - datapath
+     - killed
+     - ``dv/unit/act``
+   * - M20
+     - ``tbl``
+     - datapath
+     - survived, equivalent by argument
+     - ``dv/tb:test_gemv_two_bit_2048``
+   * - M21
+     - ``lut``
+     - datapath
+     - killed
+     - ``dv/unit/lut``
+   * - M22
+     - ``dq``
+     - datapath
+     - survived, equivalent by argument
+     - none
+   * - M23
+     - ``seq``
+     - datapath
+     - killed
+     - ``dv/tb:test_error_descriptor_field``
+   * - M24
+     - ``wf``
+     - datapath
+     - killed
+     - ``dv/unit/wf``
+   * - M25
+     - ``dec``
+     - datapath
+     - killed
+     - ``dv/unit/dec``
+   * - M26
+     - ``act``
+     - datapath
+     - killed
+     - ``dv/unit/act``
+   * - M27
+     - ``tbl``
+     - datapath
+     - not run yet
+     - ``dv/tb:test_gemv_two_bit_2048``
+   * - M28
+     - ``lut``
+     - datapath
+     - survived
+     - none
+   * - M29
+     - ``dq``
+     - datapath
+     - killed
+     - ``dv/unit/dq``
+   * - M30
+     - ``seq``
+     - datapath
+     - not run yet
+     - ``dv/tb:test_gemv_two_bit_2048``
+
+
+Four rows were caught only after a change to the test side.
+``test_gemv_two_bit_2048`` runs a single job, so it never has a second row
+block waiting to commit, and it hung on a register read that never returned.
+
+- M08 lets a second commit out before dequantize reports the first one.
+  ``test_k_range`` queues five jobs, and ``a_commit_in_order`` in
+  ``prs_dq_chk`` fails.
+- M15 swaps the record and halt states after an error. ``test_error_ring_access``
+  fails a completion record write, and the testbench's watchdog sees no
+  interrupt.
+- M23 sets the upper bits of the location that the descriptor check reports.
+  ``test_gemv_two_bit_2048`` has no descriptor error, and
+  ``test_error_descriptor_field`` finds the completion record differing from
+  the model.
+- M16 inverts the reset test of the register read channel, so no read
+  response ever leaves. The testbench waited on the AXI4-Lite master without a
+  bound. ``read_reg`` and ``write_reg`` in ``dv/tb/env.py`` now fail after
+  2,000 cycles, so the row's test fails on its first register read.
+
+The rows marked equivalent cannot change any port of the top:
+
+- M05 sets ``prs_tbl_done_s4`` in reset. The register is read only together
+  with ``prs_tbl_group_valid_s4``, which is false until ``prs_tbl_left_s4`` is
+  loaded from stage 3, and that load also loads ``prs_tbl_done_s4``. The row
+  passed ``test_gemv_two_bit_2048`` and 34 other top-level tests.
+- M12 sets ``prs_tbl_cmd_last_token`` in reset. It is read only when the held
+  command is loaded, which needs ``prs_tbl_cmd_full``, and that is set only by
+  the accept that also loads ``prs_tbl_cmd_last_token``.
+- M20 sets ``prs_tbl_chunk_s0`` to all ones at a flush, which also clears
+  ``prs_tbl_active_s0``. Every use of the chunk index is qualified by
+  ``prs_tbl_issue_s0``, which needs ``prs_tbl_active_s0``, and the command load
+  that sets it again also clears the chunk index.
+- M11 loads ``prs_act_st_slot``, ``prs_act_st_code`` and ``prs_act_st_loc`` on
+  cycles where ``prs_act_st_valid`` stays low. In every cycle with
+  ``prs_act_st_valid`` high the fields carry the same values as before, and
+  the only reader (``prs_seq_job``) samples them with ``prs_act_st_valid``.
+  The unit ports do differ while the status is not valid. An eqy run on
+  ``prs_act_absmax`` with the three fields masked by ``prs_act_st_valid`` did
+  not prove the masked outputs, because eqy cuts the design at the matched
+  ``prs_act_st_valid`` register and loses its link to the load condition. The
+  equivalence rests on the argument above.
+- M22 gives a zero product an all-ones exponent. Every reader of a
+  ``prs_dq_fmul`` result is either another ``prs_dq_fmul``, whose zero test
+  looks at the significand product only, or ``prs_dq_bf16``, which tests zero
+  on the significand only. The exponent of a zero therefore never reaches an
+  output. This was not run through eqy.
+
+None of the equivalent rows has an eqy or mcy proof yet, so under the sign-off
+rule they still count as survivors, and none is waived.
+
+M28 is a survivor. It sets the fraction bits of a group value in
+``prs_lut_acc``, which are ``FRAC_W`` = 0 bits wide in build D, so build D is
+unchanged. In build R the fault adds to every group partial sum, but no array
+test runs build R yet. It needs a build R case in ``dv/unit/lut`` or at the
+top.

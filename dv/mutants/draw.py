@@ -96,7 +96,7 @@ def main():
 
     next_id = 1 + max((int(row["id"][1:]) for row in existing), default=0)
     with TABLE.open("a", newline="") as handle:
-        writer = csv.DictWriter(handle, FIELDS, delimiter="\t")
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
         if not existing:
             handle.write("# Deliberate test bugs. Each row is applied to a copy of the RTL by "
                          "dv/mutants/run.py, never to the product.\n")

@@ -20,11 +20,16 @@ WORK = ROOT / "build" / "mutants"
 COPY = ["rtl", "dv", "Makefile"]
 
 
-def failures(results):
-    if not results.exists():
-        return None
-    root = ET.parse(results).getroot()
-    cases = root.findall(".//testcase")
+def failures(work):
+    # Unit makefiles leave results in different places (dv/unit/dec writes one
+    # file per build, dv/unit/lut writes under build/), so every results file of
+    # the copy is read. Per-test files under a sim_build folder are skipped,
+    # because the top-level suite merges them with its known-issues list.
+    cases = []
+    for results in sorted(work.rglob("results*.xml")):
+        if any(part.startswith("sim_") for part in results.relative_to(work).parts):
+            continue
+        cases += ET.parse(results).getroot().findall(".//testcase")
     if not cases:
         return None
     return sum(1 for case in cases
@@ -39,7 +44,7 @@ def run(row, timeout):
         source = ROOT / name
         if source.is_dir():
             shutil.copytree(source, work / name,
-                            ignore=shutil.ignore_patterns("sim_build", "__pycache__", "results.xml"))
+                            ignore=shutil.ignore_patterns("sim_build*", "__pycache__", "results.xml"))
         else:
             shutil.copy(source, work / name)
 
@@ -64,10 +69,12 @@ def run(row, timeout):
     except subprocess.TimeoutExpired:
         return "survived (wall-clock time-out)"
     (work / "log.txt").write_text(done.stdout + done.stderr)
-    failed = failures(work / test_dir / "results.xml")
+    failed = failures(work)
     if failed is None:
         return "build error"
-    return "killed" if failed else "survived"
+    if failed:
+        return "killed"
+    return "build error" if done.returncode else "survived"
 
 
 def main():

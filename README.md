@@ -128,8 +128,12 @@ the shortfall is listed below.
 - `make coverage` has only run on part of the top-level suite (95.2 % of lines
   and 97.2 % of branches over 25 tests). Coverage, formal and mutants are not
   yet part of CI.
-- The planted test bugs of the sequencer and table builder are caught only by
-  top-level tests, so they run under `make mutants` and not in `make test`.
+- Planted test bugs (`make mutants`, `doc/verification.rst`): 22 of the 30
+  rows are killed, five (M05, M11, M12, M20, M22) are argued equivalent
+  without an eqy or mcy proof, M28 survives because it only matters in
+  build R, and M27 and M30 have not been run. No unit's share is in
+  `make test` yet, and the sequencer and table builder rows need a top-level
+  build each.
 - At LANES = 24, `test_error_weight_slverr` sees 14 bursts outstanding when the
   faulted beat returns instead of the 16 it expects, and the target
   measurements have not been taken at that width. The 24-lane suite in
