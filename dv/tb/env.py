@@ -4,7 +4,7 @@ import logging
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, Edge, FallingEdge, First, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, Edge, FallingEdge, First, RisingEdge, Timer, with_timeout
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiRam
 from cocotbext.axi.sparse_memory import SparseMemory
@@ -16,6 +16,7 @@ from prs_model import stream as st
 from wport import WeightPort
 
 CLOCK_NS = 2
+REG_CYCLES = 2000  # watchdog on one register access, reset included
 ADDR_W = 40
 BEAT = 64
 REGISTERS = [jb.REG_ID, jb.REG_VERSION, jb.REG_BUILD, jb.REG_CTRL, jb.REG_STATUS,
@@ -263,7 +264,8 @@ class Testbench:
         lanes = [i for i in range(4) if strobe >> i & 1]
         start, stop = lanes[0], lanes[-1] + 1
         assert lanes == list(range(start, stop)), "strobe must be one run of lanes"
-        response = await self.axil.write(offset + start, data[start:stop])
+        response = await with_timeout(self.axil.write(offset + start, data[start:stop]),
+                                      REG_CYCLES * CLOCK_NS, "ns")
         want = self.model.write(offset, value, strobe)
         if expect is not None:
             assert want == expect, f"model answers {want} to write {offset:#x}"
@@ -271,7 +273,7 @@ class Testbench:
         return want
 
     async def read_reg(self, offset):
-        response = await self.axil.read(offset, 4)
+        response = await with_timeout(self.axil.read(offset, 4), REG_CYCLES * CLOCK_NS, "ns")
         return int.from_bytes(response.data, "little"), int(response.resp)
 
     async def check_registers(self, skip=()):
