@@ -143,8 +143,7 @@ The largest uncovered areas in that data, and the tests that would reach them:
 - Functions evaluated only at elaboration (``clog2`` in ``prs_fifo.v``,
   ``operands_at`` in ``prs_lut_tree.v``, ``holds_entry`` in
   ``prs_dec_meta.v``) count as uncovered lines because Verilator folds them to
-  constants. They are candidates for the waiver file, which the project lead
-  decides.
+  constants. They are candidates for the waiver file and are not waived yet.
 
 The checkers declare six cover properties. Every one was hit in the 25 tests:
 
