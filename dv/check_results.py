@@ -4,15 +4,20 @@ import sys
 import xml.etree.ElementTree as ET
 
 
+def read_cases(path):
+    """Names of every test case in a results file, and of those that failed."""
+    cases = ET.parse(path).getroot().findall(".//testcase")
+    failed = [case.get("name") for case in cases
+              if case.find("failure") is not None or case.find("error") is not None]
+    return [case.get("name") for case in cases], failed
+
+
 def main(path):
     try:
-        root = ET.parse(path).getroot()
+        cases, failed = read_cases(path)
     except (OSError, ET.ParseError) as error:
         print(f"{path}: cannot read results ({error})")
         return 1
-    cases = root.findall(".//testcase")
-    failed = [case.get("name") for case in cases
-              if case.find("failure") is not None or case.find("error") is not None]
     if not cases:
         print(f"{path}: no test ran")
         return 1

@@ -11,10 +11,12 @@ import csv
 import shutil
 import subprocess
 import sys
-import xml.etree.ElementTree as ET
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
+from check_results import read_cases  # noqa: E402
+
 TABLE = Path(__file__).with_name("mutants.tsv")
 WORK = ROOT / "build" / "mutants"
 COPY = ["rtl", "dv", "Makefile"]
@@ -25,15 +27,16 @@ def failures(work):
     # file per build, dv/unit/lut writes under build/), so every results file of
     # the copy is read. Per-test files under a sim_build folder are skipped,
     # because the top-level suite merges them with its known-issues list.
-    cases = []
+    cases, failed = 0, 0
     for results in sorted(work.rglob("results*.xml")):
         if any(part.startswith("sim_") for part in results.relative_to(work).parts):
             continue
-        cases += ET.parse(results).getroot().findall(".//testcase")
+        names, failures_here = read_cases(results)
+        cases += len(names)
+        failed += len(failures_here)
     if not cases:
         return None
-    return sum(1 for case in cases
-               if case.find("failure") is not None or case.find("error") is not None)
+    return failed
 
 
 def run(row, timeout):
