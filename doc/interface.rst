@@ -495,18 +495,48 @@ rules, and the integer zero converts to +0.
   e' = RNE_24(e + ((s + v) - s')), and (s, e) = (s', e'). Finally
   y = BF16(RNE_24(RNE_24(s + e) * as)).
 
+Build R weights
+~~~~~~~~~~~~~~~
+
+In build R the weight of row n at element k is ws * (W[n][k] + o + rho), with
+ws and o the scale and offset entries whose span holds (n, k), and rho the
+sum of the residual values of row n that point at k.
+
+- o is the signed 8-bit offset entry divided by 64 (-2 to +1.984375). It is 0
+  when AFFINE is clear.
+- A residual entry of row r in the tile of slice s with index i and a
+  nonempty value points at element k = 384s + i. Its value is the E4M3
+  number of the entry's value byte: sign bit 7, exponent bits 6:3 with bias
+  7, mantissa bits 2:0, subnormal (m * 2^-9) for exponent 0, largest
+  magnitude 448. S.1111.111 is NaN, and E4M3 has no infinity. 0x80 is a
+  nonempty entry of value -0.
+- An index from kw to 383 points into the padded tail of the slice and adds
+  exactly zero. Two entries of a row may point at one element, and both add.
+- rho is 0 when RESIDUALS is clear.
+
+The exact sums are fixed-point values with 9 fraction bits:
+
+- Per row and group, P_g = sum over the elements k of span g of
+  (W[n][k] + o_g + rho_k) * q[k], with o_g the span's offset.
+- Per row, A = sum over k < K of (W[n][k] + o_n + rho_k) * q[k], with o_n the
+  row's offset, so the offset term is o_n * S, where S is the sum of the
+  token's q values.
+- Per tensor, A is the same with the job's single offset.
+
+With AFFINE and RESIDUALS both clear, build R gives the same outputs as
+build D. Within the stated ranges |A| and |P_g| stay below 2^25, so a 40-bit
+accumulator with 9 fraction bits cannot overflow.
+
 Dequantization (build R)
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Build R sums are fixed-point values with 9 fraction bits, so a per-group
-partial P_g can need more than 24 significant bits. The product is therefore
-kept as an exact pair before it enters the compensated sum:
+A per-group partial P_g can need more than 24 significant bits, so the
+product is kept as an exact pair before it enters the compensated sum:
 v_hi = RNE_24(P_g * ws_g) and v_lo = P_g * ws_g - v_hi, which is exact in 24
 bits. Then s' = RNE_24(s + v_hi) and
 e' = RNE_24(RNE_24(e + ((s + v_hi) - s')) + v_lo). Per tensor and per row,
 y = BF16(RNE_24(RNE_24(A * ws) * as)) as in build D, with A the exact
-fixed-point row sum. The offset and residual terms that make up A and P_g in
-build R are not built yet and will be specified with the correction unit.
+fixed-point row sum.
 
 BF16(v) rounds to the BF16 format to nearest with ties to even: 8 significant
 bits for magnitudes from 2^-126, a fixed quantum of 2^-133 below that

@@ -212,6 +212,57 @@ A bundle carries up to three closed spans:
 The array holds ``PRS_DQ_CREDITS`` credits and spends one on each bundle it
 emits, so a lane row enters the array only when its bundle has room.
 
+Correction (build R)
+~~~~~~~~~~~~~~~~~~~~
+
+The correction unit computes, for every lane row of every pass, the offset
+and residual terms of the spans the lane row carries, and the array adds
+them to the lane thirds before the accumulate stage. Build D has no
+correction unit, and its array adds nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - From, to
+     - Payload
+   * - ``prs_tbl_qs_*``
+     - tbl to cor
+     - ``valid`` (pulse, always accepted), ``chunk[3:0]``, ``data[255:0]``,
+       ``last``
+   * - ``prs_cor_cv_*``
+     - cor to lut
+     - ``valid``, ``ready``, ``data[3*ACC_W-1:0]``, one entry per lane row
+       per (tile, token)
+
+Slice values. For each tile and token the table builder sends the q values
+it reads, as 32-byte chunks (chunk c holds the values of elements
+k0 + 32c to k0 + 32c + 31, zero at or past K). The chunks of one (tile,
+token) may come in any order and more than once, and ``last`` marks the last
+chunk of that (tile, token). With 24 lanes the four quarter tables together
+send every chunk, and ``last`` comes with quarter 3. The correction unit keeps
+two such slices. It finishes with a slice before the array releases that
+pass's table bank, because the array consumes its entries, so the builder
+(held back by the two table banks) never overwrites a slice in use.
+
+Correction entries. Entry j (bits ``ACC_W*j`` upward) is the correction of
+lane third j, a two's complement fixed-point value with 9 fraction bits:
+
+- unpacked, per row and group: o * (sum of q over scale group 3s + j) plus
+  the residual terms of the row that fall in that group;
+- unpacked, per row and per tensor: the row's residual terms of the slice in
+  entry 0, plus o * S in the row block's last slice, other entries zero;
+- packed: the same for row 3m + j, entry j, and zero for a third without a
+  row.
+
+The array takes one entry with each lane row it reads in a pass (with 24
+lanes, only in quarter 3), and a lane row enters only when its entry is
+there. The unit handles one row's four residuals per cycle, so a packed
+tile runs at a third of a lane row per cycle when RESIDUALS is set. It keeps
+offsets and residuals of two tiles, taken from ``prs_dec_of_*`` and
+``prs_dec_rs_*`` in tile order, and the token sums S from
+``prs_act_tsum``.
+
 Tile buffer
 ~~~~~~~~~~~
 

@@ -29,6 +29,13 @@ localparam integer PRS_ACC_W_D     = 32;   // build D integer
 localparam integer PRS_ACC_W_R     = 40;   // build R, 9 fraction bits
 localparam integer PRS_ACC_FRAC_R  = 9;
 
+// CORRECTION (BUILD R)
+localparam integer PRS_OFS_FRAC      = 6;    // offset fraction bits
+localparam integer PRS_RES_ENTRIES   = 4;    // residuals per row and slice
+localparam integer PRS_RES_INDEX_W   = 9;
+localparam integer PRS_QS_CHUNK_W    = 256;  // q values of 32 elements
+localparam integer PRS_QS_CHUNKS     = 12;   // chunks of a 384-element slice
+
 // PACKINGS
 localparam [1:0] PRS_PACK_2BIT = 2'd0;
 localparam [1:0] PRS_PACK_5T   = 2'd1;
