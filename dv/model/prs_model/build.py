@@ -17,7 +17,8 @@ def random_bf16(rng, size, low_exp=-8, high_exp=0, negative=True):
     return (signs << 15 | exponents << 7 | mantissas).astype(np.uint16)
 
 
-def make_weights(rng, n, k, packing, scale_mode, low_exp=-8, high_exp=0):
+def make_weights(rng, n, k, packing, scale_mode, low_exp=-8, high_exp=0, affine=False, residuals=None):
+    """Random weights. residuals, when given, holds make_residuals keyword arguments."""
     groups = st.ceil_div(k, 4)
     trits = pk.random_groups(rng, n * groups, packing).reshape(n, 4 * groups)
     if scale_mode == st.SCALE_TENSOR:
@@ -27,7 +28,53 @@ def make_weights(rng, n, k, packing, scale_mode, low_exp=-8, high_exp=0):
     else:
         shape = (n, st.ceil_div(k, st.SCALE_GROUP))
     scales = random_bf16(rng, shape, low_exp, high_exp)
-    return st.WeightSet(n, k, packing, scale_mode, trits, scales)
+    offsets = make_offsets(rng, shape) if affine else None
+    entries = make_residuals(rng, n, k, **residuals) if residuals is not None else None
+    return st.WeightSet(n, k, packing, scale_mode, trits, scales, offsets, entries)
+
+
+E4M3_SPECIALS = np.array([0x01, 0x02, 0x07, 0x81, 0x86, 0x87, 0x08, 0x88, 0x7E, 0xFE, 0x80, 0x77, 0xF7],
+                         dtype=np.int64)  # subnormals, smallest normals, +-448, -0, +-240
+E4M3_NONEMPTY = np.array([b for b in range(1, 256) if b & 0x7F != 0x7F], dtype=np.int64)
+
+
+def make_offsets(rng, shape):
+    """Signed 8-bit offsets over the whole range, ends included."""
+    offsets = rng.integers(-128, 128, size=shape)
+    flat = offsets.reshape(-1)
+    picks = rng.random(flat.size) < 0.05
+    flat[picks] = rng.choice([-128, 127, 0], size=int(picks.sum()))
+    return offsets
+
+
+def make_residuals(rng, n, k, fill=0.5, tail=0.1, duplicate=0.1, special=0.2, values=None):
+    """Residual entries of shape (N, slices, 4, 2) holding (index, E4M3 byte).
+
+    fill is the share of nonempty entries. Of those, tail points into the
+    padded tail of a short last slice, duplicate repeats the previous entry's
+    index and special takes a subnormal, 448, -0 or another corner value.
+    Empty entries hold random indices, which the engine must not check.
+    """
+    slices = st.ceil_div(k, st.SLICE_K)
+    shape = (n, slices, st.RESIDUAL_ENTRIES)
+    kw = np.minimum(st.SLICE_K, k - st.SLICE_K * np.arange(slices))[None, :, None]
+    index = (rng.random(shape) * kw).astype(np.int64)
+    short = np.broadcast_to(kw < st.SLICE_K, shape)
+    in_tail = short & (rng.random(shape) < tail)
+    tail_index = kw + (rng.random(shape) * (st.SLICE_K - kw)).astype(np.int64)
+    index = np.where(in_tail, tail_index, index)
+    for e in range(1, st.RESIDUAL_ENTRIES):
+        copy = rng.random(shape[:2]) < duplicate
+        index[:, :, e] = np.where(copy, index[:, :, e - 1], index[:, :, e])
+    pool = E4M3_NONEMPTY if values is None else np.asarray(values, dtype=np.int64)
+    value = rng.choice(pool, size=shape)
+    if values is None:
+        corner = rng.random(shape) < special
+        value = np.where(corner, rng.choice(E4M3_SPECIALS, size=shape), value)
+    empty = rng.random(shape) >= fill
+    value = np.where(empty, 0, value)
+    index = np.where(empty, rng.integers(0, 512, size=shape), index)
+    return np.stack([index, value], axis=-1)
 
 
 def make_token(rng, k, kind="normal"):
@@ -94,16 +141,22 @@ class JobFactory:
 
     def make(self, n, k, packing=pk.PACK_2BIT, scale_mode=st.SCALE_ROW, batch=1, flags=jb.FLAG_IRQ,
              act_kinds=None, x_pad=0, y_pad=0, w_len_delta=0, weights=None, low_exp=-8, high_exp=0,
-             inputs_at=None, tokens=None):
+             inputs_at=None, tokens=None, residuals=None):
         """A job with random weights and activations.
 
         inputs_at gives (X_ADDR, X_STRIDE) of activations that are already in
         memory, such as an earlier job's outputs, and no tokens are made.
+        The AFFINE and RESIDUALS flags add random offsets and residuals, and
+        residuals may hold make_residuals keyword arguments for them.
         """
         rng = self.rng
+        affine = bool(flags & jb.FLAG_AFFINE)
+        with_residuals = bool(flags & jb.FLAG_RESIDUALS)
         if weights is None:
-            weights = make_weights(rng, n, k, packing, scale_mode, low_exp, high_exp)
-        stream = st.encode_stream(weights, rng=rng)
+            weights = make_weights(rng, n, k, packing, scale_mode, low_exp, high_exp, affine,
+                                   (residuals or {}) if with_residuals else None)
+        weights = self.match_flags(weights, flags)
+        stream = st.encode_stream(weights, affine, with_residuals, rng=rng)
         act_kinds = act_kinds or ["normal"] * batch
         if tokens is None:
             tokens = [make_token(rng, k, kind) for kind in act_kinds] if inputs_at is None else []
@@ -127,6 +180,28 @@ class JobFactory:
         image = JobImage(desc, weights, stream, tokens)
         image.output_span = (desc.y_addr, y_stride * batch)
         return image
+
+    def match_flags(self, weights, flags):
+        """The weights with offsets and residuals kept exactly when the flags carry them."""
+        affine = bool(flags & jb.FLAG_AFFINE)
+        with_residuals = bool(flags & jb.FLAG_RESIDUALS)
+        offsets = weights.offsets if affine else None
+        entries = weights.residuals if with_residuals else None
+        if affine and offsets is None:
+            offsets = make_offsets(self.rng, weights.scales.shape)
+        if with_residuals and entries is None:
+            entries = make_residuals(self.rng, weights.n, weights.k)
+        return st.WeightSet(weights.n, weights.k, weights.packing, weights.scale_mode, weights.trits,
+                            weights.scales, offsets, entries)
+
+    def encode(self, image):
+        """Encode the stream again after the weights were changed in place."""
+        d = image.desc
+        affine = bool(d.flags & jb.FLAG_AFFINE)
+        with_residuals = bool(d.flags & jb.FLAG_RESIDUALS)
+        stream = st.encode_stream(image.weights, affine, with_residuals, rng=self.rng)
+        assert len(stream) == len(image.stream), "layout changed"
+        image.stream = stream
 
     def place(self, mem, image, junk_outputs=True):
         """Write a job's inputs, and junk over its output region, into a memory."""

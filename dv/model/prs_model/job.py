@@ -1,5 +1,6 @@
 import struct
 from dataclasses import dataclass, field
+from fractions import Fraction
 
 import numpy as np
 
@@ -231,7 +232,7 @@ class JobOutcome:
     blocks: list = field(default_factory=list)        # row blocks written
     failed_block: RowBlockResult = None               # outputs that may or may not land
     quant: list = field(default_factory=list)
-    weights: dict = field(default_factory=dict)       # decoded trits and scales per row block
+    weights: dict = field(default_factory=dict)       # decoded weights and scales per row block
     record: bytes = None
 
 
@@ -276,7 +277,41 @@ def _weight_scale(bits):
     return nm.bf16_value(bits)
 
 
-def _block_outputs(d, tiles, contents, quant, tensor_scale):
+def _element_offsets(d, tiles, contents, rows, k_pad, tensor_offset):
+    """Offset entry of every element of a row block, raw signed 8-bit values."""
+    if d.scale == st.SCALE_TENSOR:
+        return np.full((rows, k_pad), tensor_offset, dtype=np.int64)
+    if d.scale == st.SCALE_ROW:
+        return np.repeat(np.asarray(contents[-1].offsets, dtype=np.int64)[:, None], k_pad, axis=1)
+    offsets = np.zeros((rows, k_pad // st.SCALE_GROUP), dtype=np.int64)
+    for tile, content in zip(tiles, contents):
+        first = tile.k0 // st.SCALE_GROUP
+        entries = np.asarray(content.offsets, dtype=np.int64).reshape(rows, tile.scale_groups)
+        offsets[:, first:first + tile.scale_groups] = entries
+    return np.repeat(offsets, st.SCALE_GROUP, axis=1)
+
+
+def _fixed_weights(d, tiles, contents, trits, tensor_offset, affine, residuals):
+    """W + o + rho of every element in units of 2^-9, zero at and past K."""
+    rows, k_pad = trits.shape
+    fixed = trits << nm.FIXED_FRAC
+    if affine:
+        raw = _element_offsets(d, tiles, contents, rows, k_pad, tensor_offset)
+        fixed += raw << (nm.FIXED_FRAC - nm.OFFSET_FRAC)
+    if residuals:
+        for tile, content in zip(tiles, contents):
+            for r, entries in enumerate(content.residuals):
+                for index, value in entries:
+                    # an index into the padded tail adds zero
+                    if value == 0 or index >= tile.kw:
+                        continue
+                    fixed[r, tile.k0 + index] += nm.e4m3_fixed(value)
+    fixed[:, d.k:] = 0
+    return fixed
+
+
+def _block_outputs(d, tiles, contents, quant, tensor_scale, build_r=False, affine=False, residuals=False,
+                   tensor_offset=0):
     """BF16 outputs of one row block from its decoded tiles."""
     rows = tiles[0].rows
     k_pad = round_up(d.k, st.SCALE_GROUP)
@@ -288,30 +323,39 @@ def _block_outputs(d, tiles, contents, quant, tensor_scale):
     for t, token in enumerate(quant):
         q[t, :d.k] = token.q
 
+    # build R sums are exact in units of 2^-9, build D sums are integers
+    if build_r:
+        weights = _fixed_weights(d, tiles, contents, trits, tensor_offset, affine, residuals)
+        unit = Fraction(1, 1 << nm.FIXED_FRAC)
+    else:
+        weights = trits
+        unit = Fraction(1)
+
     out = np.zeros((d.batch, rows), dtype=np.uint16)
     if d.scale == st.SCALE_GROUP_MODE:
         groups = k_pad // st.SCALE_GROUP
-        partials = np.einsum("rgk,tgk->trg", trits.reshape(rows, groups, -1), q.reshape(d.batch, groups, -1))
+        partials = np.einsum("rgk,tgk->trg", weights.reshape(rows, groups, -1), q.reshape(d.batch, groups, -1))
         scales = [[None] * groups for _ in range(rows)]
         for tile, content in zip(tiles, contents):
             first = tile.k0 // st.SCALE_GROUP
             for r in range(rows):
                 for c in range(tile.scale_groups):
                     scales[r][first + c] = _weight_scale(content.scales[r * tile.scale_groups + c])
+        dequant = nm.dequant_groups_pair if build_r else nm.dequant_groups
         for t in range(d.batch):
             for r in range(rows):
-                out[t, r] = nm.dequant_groups([int(p) for p in partials[t, r]], scales[r], quant[t].scale)
-        return out, trits, scales
+                out[t, r] = dequant([int(p) * unit for p in partials[t, r]], scales[r], quant[t].scale)
+        return out, weights, scales
 
-    totals = q @ trits.T
+    totals = q @ weights.T
     if d.scale == st.SCALE_TENSOR:
         scales = [_weight_scale(tensor_scale)] * rows
     else:
         scales = [_weight_scale(bits) for bits in contents[-1].scales]
     for t in range(d.batch):
         for r in range(rows):
-            out[t, r] = nm.dequant_single(int(totals[t, r]), scales[r], quant[t].scale)
-    return out, trits, scales
+            out[t, r] = nm.dequant_single(int(totals[t, r]) * unit, scales[r], quant[t].scale)
+    return out, weights, scales
 
 
 def run_job(mem, index, slot_addr, faults, config):
@@ -339,8 +383,6 @@ def run_job(mem, index, slot_addr, faults, config):
 
     affine = bool(config.build_r and d.flags & FLAG_AFFINE)
     residuals = bool(config.build_r and d.flags & FLAG_RESIDUALS)
-    if config.build_r:
-        raise NotImplementedError("build R numerics are not in the specification yet")
     tiles = st.tile_layout(d.n, d.k, d.packing, d.scale, affine, residuals)
     layout = st.layout_beats(tiles) * BEAT_BYTES
     present = min(layout, d.w_len)
@@ -361,6 +403,7 @@ def run_job(mem, index, slot_addr, faults, config):
 
     blocks = {}
     tensor_scale = 0
+    tensor_offset = 0
     for tile in tiles:
         if error is not None and tile.start * BEAT_BYTES > error[0][0]:
             break
@@ -373,6 +416,7 @@ def run_job(mem, index, slot_addr, faults, config):
         blocks.setdefault(tile.block, []).append((tile, content))
         if tile.block == 0 and tile.slice == 0 and content.scales:
             tensor_scale = content.scales[0]
+            tensor_offset = content.offsets[0] if content.offsets else 0
 
     for block, entries in sorted(blocks.items()):
         tile_list = [tile for tile, _ in entries]
@@ -381,9 +425,10 @@ def run_job(mem, index, slot_addr, faults, config):
         write_key = (tile_list[-1].end * BEAT_BYTES, -2)
         if error is not None and error[0] < write_key:
             break
-        outputs, trits, scales = _block_outputs(d, tile_list, [c for _, c in entries], quant, tensor_scale)
+        outputs, weights, scales = _block_outputs(d, tile_list, [c for _, c in entries], quant, tensor_scale,
+                                                  bool(config.build_r), affine, residuals, tensor_offset)
         result = RowBlockResult(block, tile_list[0].row0, tile_list[0].rows, outputs)
-        outcome.weights[block] = (trits, scales)
+        outcome.weights[block] = (weights, scales)
         hit = sorted(_output_beats(d, config, block) & faults.write)
         if hit:
             outcome.failed_block = result

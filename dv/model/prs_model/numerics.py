@@ -180,3 +180,65 @@ def dequant_groups(partials, weight_scales, act_scale):
         s = s_next
     total = rne_num(add(s, e))
     return to_bf16(rne_num(mul(total, Num(act_scale, False))))
+
+
+# E4M3 RESIDUALS AND FIXED POINT, BUILD R
+
+FIXED_FRAC = 9
+OFFSET_FRAC = 6
+
+
+def e4m3_is_nan(byte):
+    return byte & 0x7F == 0x7F
+
+
+def e4m3_value(byte):
+    """Value of an E4M3 byte as a signed Num. NaN has no value."""
+    assert not e4m3_is_nan(byte), "E4M3 NaN has no value"
+    neg = bool(byte & 0x80)
+    exponent = (byte >> 3) & 0xF
+    mantissa = byte & 0x7
+    if exponent == 0:
+        magnitude = mantissa * pow2(-9)
+    else:
+        magnitude = (8 + mantissa) * pow2(exponent - 10)
+    return Num(-magnitude if neg else magnitude, neg)
+
+
+def e4m3_fixed(byte):
+    """E4M3 value in units of 2^-9, which hold every E4M3 number exactly."""
+    value = e4m3_value(byte).value * (1 << FIXED_FRAC)
+    assert value.denominator == 1
+    return int(value)
+
+
+def offset_fixed(raw):
+    """Signed 8-bit offset with 6 fraction bits, in units of 2^-9."""
+    raw = raw - 256 if raw > 127 else raw
+    return raw << (FIXED_FRAC - OFFSET_FRAC)
+
+
+def fixed_value(units):
+    return Fraction(units, 1 << FIXED_FRAC)
+
+
+# DEQUANTIZATION, BUILD R
+
+def dequant_groups_pair(partials, weight_scales, act_scale):
+    """Per row and group in build R, with the exact (v_hi, v_lo) product pair.
+
+    partials are exact values (Fraction or int) of P_g.
+    """
+    s = POS_ZERO
+    e = POS_ZERO
+    for partial, ws in zip(partials, weight_scales):
+        product = mul(num(partial, False), ws)
+        v_hi = rne_num(product)
+        v_lo = sub(product, v_hi)
+        assert rne(v_lo.value) == v_lo.value, "v_lo is not exact in 24 bits"
+        exact = add(s, v_hi)
+        s_next = rne_num(exact)
+        e = rne_num(add(rne_num(add(e, sub(exact, s_next))), v_lo))
+        s = s_next
+    total = rne_num(add(s, e))
+    return to_bf16(rne_num(mul(total, Num(act_scale, False))))

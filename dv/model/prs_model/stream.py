@@ -165,7 +165,7 @@ def encode_residuals(entries, rng, junk_padding=True):
             else:
                 row_entries = [(0, 0)] * RESIDUAL_ENTRIES
             for e, (index, value) in enumerate(row_entries):
-                field = (index & 0x1FF) | (value & 0xFF) << 9
+                field = (int(index) & 0x1FF) | (int(value) & 0xFF) << 9
                 word |= field << (RESIDUAL_ROW_BITS * m + RESIDUAL_BITS * e)
         if junk_padding:
             word |= int(rng.integers(0, 1 << 36)) << 476
@@ -188,9 +188,23 @@ class WeightSet:
         self.scale_mode = scale_mode
         self.trits = np.asarray(trits, dtype=np.int8)
         self.scales = np.asarray(scales, dtype=np.uint16)
-        self.offsets = offsets
-        self.residuals = residuals
+        self.offsets = None if offsets is None else np.asarray(offsets, dtype=np.int64)
+        self.residuals = None if residuals is None else np.asarray(residuals, dtype=np.int64)
         assert self.trits.shape == (n, 4 * ceil_div(k, 4))
+        if self.offsets is not None:
+            assert self.offsets.shape == self.scales.shape
+        if self.residuals is not None:
+            assert self.residuals.shape == (n, ceil_div(k, SLICE_K), RESIDUAL_ENTRIES, 2)
+
+    def head(self, rows):
+        """The first rows of the matrix with their scales, offsets and residuals."""
+        per_row = self.scale_mode != SCALE_TENSOR
+        scales = self.scales[:rows] if per_row else self.scales
+        offsets = self.offsets
+        if offsets is not None and per_row:
+            offsets = offsets[:rows]
+        residuals = None if self.residuals is None else self.residuals[:rows]
+        return WeightSet(rows, self.k, self.packing, self.scale_mode, self.trits[:rows], scales, offsets, residuals)
 
     def scale_entries(self, tile):
         if tile.entries == 0:
@@ -218,6 +232,13 @@ class WeightSet:
         cols = slice(tile.k0, tile.k0 + 4 * tile.groups)
         block = self.trits[tile.row0:tile.row0 + tile.rows, cols]
         return block.reshape(-1, 4)
+
+
+def residual_entry_offset(tile, row, entry):
+    """Stream byte offset of the byte holding bit 0 of a residual entry."""
+    beat, m = divmod(row, RESIDUAL_ROWS_PER_BEAT)
+    bit = RESIDUAL_ROW_BITS * m + RESIDUAL_BITS * entry
+    return (tile.residual_start + beat) * BEAT + bit // 8
 
 
 def encode_stream(weights, affine=False, residuals=False, rng=None, junk_padding=True):
