@@ -35,10 +35,14 @@ module prs_dq_chk #(
 
   // RESET
   // Time zero is skipped by every property, because the random initial state
-  // is evaluated there before any edge of rst_n has applied the reset.
+  // is evaluated there before any edge of rst_n has applied the reset. The
+  // reset check samples rst_n on the clock, which the design flops use
+  // asynchronously.
+  /* verilator lint_off SYNCASYNCNET */
   a_quiet_in_reset :
   assert property (@(posedge clk) disable iff ($time == 0)
       !rst_n |-> !prs_dq_tc_ready && !prs_dq_sc_ready && !prs_dq_aw_valid && !prs_dq_w_valid);
+  /* verilator lint_on SYNCASYNCNET */
 
   // AW CHANNEL
   a_aw_hold :
@@ -118,8 +122,25 @@ module prs_dq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) prs_dq_st_valid |=> !prs_dq_st_valid);
 
   // CREDITS
+  // Every bundle taken from the queue returns its credit in the next cycle.
+  reg [4:0] credits_owed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credits_owed <= 5'd0;
+    end else if (prs_seq_flush) begin
+      credits_owed <= 5'd0;
+    end else begin
+      credits_owed <= credits_owed + {4'd0, prs_lut_sp_valid} - {4'd0, prs_dq_credit};
+    end
+  end
+
   a_bundle_room :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) prs_lut_sp_valid |-> (bundle_count < 5'd16));
+
+  a_credit_per_bundle :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      credits_owed == bundle_count + {4'd0, prs_dq_credit});
 
   // COMMITS
   // The next row block is committed only after the previous one reported, so a

@@ -94,7 +94,6 @@ module prs_dq #(
   input wire prs_seq_flush;
   output wire prs_dq_idle;
 
-  localparam integer FRAC_W = (BUILD_R != 0) ? PRS_ACC_FRAC_R : 0;
   localparam integer BUNDLE_W = 3 + 3 * ACC_W + 24 + 3 + 1;
   localparam integer BUNDLE_CNT_W = 5;
   localparam integer TC_SLOTS = 4;
@@ -387,8 +386,9 @@ module prs_dq #(
   wire [47:0] res_value;
 
   prs_dq_fp #(
-      .ACC_W (ACC_W),
-      .FRAC_W(FRAC_W)
+      .BUILD_R(BUILD_R),
+      .ACC_W  (ACC_W),
+      .FRAC_W ((BUILD_R != 0) ? PRS_ACC_FRAC_R : 0)
   ) u_fp (
       .clk            (clk),
       .rst_n          (rst_n),

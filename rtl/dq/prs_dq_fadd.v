@@ -25,7 +25,7 @@ module prs_dq_fadd (
   wire [36:0] smaller = a_larger ? b : a;
   wire smaller_zero = a_larger ? b_zero : a_zero;
   wire [EXP_W-1:0] distance = larger[35:24] - smaller[35:24];
-  wire far = smaller_zero | (distance >= FAR_DIST);
+  wire far_apart = smaller_zero | (distance >= FAR_DIST);
   wire [WIN_W-2:0] smaller_aligned = {smaller[SIG_W-1:0], {GUARD_W{1'b0}}} >> distance[4:0];
 
   reg [36:0] larger_s1;
@@ -39,7 +39,7 @@ module prs_dq_fadd (
     larger_s1 <= larger;
     smaller_s1 <= smaller;
     smaller_win_s1 <= smaller_aligned;
-    far_s1 <= far;
+    far_s1 <= far_apart;
     smaller_zero_s1 <= smaller_zero;
     both_neg_s1 <= a[36] & b[36];
   end

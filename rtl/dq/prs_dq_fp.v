@@ -1,7 +1,8 @@
 // Dequantize datapath: scale lookup, products, compensated group sums and BF16 rounding.
 module prs_dq_fp #(
-    parameter integer ACC_W  = 32,
-    parameter integer FRAC_W = 0
+    parameter integer BUILD_R = 0,
+    parameter integer ACC_W   = 32,
+    parameter integer FRAC_W  = 0
 ) (
     input  wire               clk,
     input  wire               rst_n,
@@ -51,9 +52,10 @@ module prs_dq_fp #(
   localparam integer PAIR_RAM_DEPTH = 256;
   localparam integer WORD_W = 8;
   localparam integer IMUL_LAT = 4;
+  localparam integer LOW_LAT = IMUL_LAT + 1;
   localparam integer FMUL_LAT = 3;
   localparam integer ADD_LAT = 5;
-  localparam integer STEP_LAT = 2 * ADD_LAT;
+  localparam integer STEP_LAT = ((BUILD_R != 0) ? 3 : 2) * ADD_LAT;
   localparam integer CHAIN_LAT = 3 * STEP_LAT;
   localparam integer BF16_LAT = 2;
   localparam integer TAIL_LAT = ADD_LAT + FMUL_LAT + BF16_LAT;
@@ -281,18 +283,23 @@ module prs_dq_fp #(
 
   // PRODUCTS WITH THE WEIGHT SCALE
   wire [FP_W-1:0] term[0:2];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [FP_W-1:0] term_low[0:2];  // build R only
+  /* verilator lint_on UNUSEDSIGNAL */
 
   genvar j;
   generate
     for (j = 0; j < 3; j = j + 1) begin : g_imul
       prs_dq_imul #(
           .ACC_W (ACC_W),
-          .FRAC_W(FRAC_W)
+          .FRAC_W(FRAC_W),
+          .LOW   (BUILD_R)
       ) u_imul (
-          .clk  (clk),
-          .value(f2_value[j*ACC_W+:ACC_W]),
-          .scale(f2_scales[j*16+:16]),
-          .prod (term[j])
+          .clk     (clk),
+          .value   (f2_value[j*ACC_W+:ACC_W]),
+          .scale   (f2_scales[j*16+:16]),
+          .prod    (term[j]),
+          .prod_low(term_low[j])
       );
     end
   endgenerate
@@ -414,14 +421,36 @@ module prs_dq_fp #(
       .out_data({step_use[2], step_term[2]})
   );
 
+  // Build R keeps the low part of each product, which step j adds to e two
+  // adds after its high part.
+  wire [FP_W-1:0] step_low[0:2];
+
   generate
     for (j = 0; j < 3; j = j + 1) begin : g_step
-      prs_dq_twosum u_step (
+      if (BUILD_R != 0) begin : g_low
+        prs_dq_pipe #(
+            .WIDTH(FP_W),
+            .DEPTH(IMUL_LAT - LOW_LAT + j * STEP_LAT + 2 * ADD_LAT)
+        ) u_low_delay (
+            .clk     (clk),
+            .rst_n   (1'b1),
+            .clear   (1'b0),
+            .in_data (term_low[j]),
+            .out_data(step_low[j])
+        );
+      end else begin : g_no_low
+        assign step_low[j] = {FP_W{1'b0}};
+      end
+
+      prs_dq_twosum #(
+          .LOW(BUILD_R)
+      ) u_step (
           .clk     (clk),
           .sum_in  (step_sum[j]),
           .err_in  (step_err[j]),
           .term    (step_term[j]),
           .use_term(step_use[j]),
+          .term_low(step_low[j]),
           .sum_out (step_sum[j+1]),
           .err_out (step_err[j+1])
       );

@@ -1,10 +1,15 @@
 // One compensated accumulation step: (s, e) plus a term, or a bypass when the term is absent.
-module prs_dq_twosum (
+module prs_dq_twosum #(
+    parameter integer LOW = 0
+) (
     input  wire        clk,
     input  wire [36:0] sum_in,
     input  wire [36:0] err_in,
     input  wire [36:0] term,
     input  wire        use_term,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [36:0] term_low,  // two adds after term, read only with LOW
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire [36:0] sum_out,
     output wire [36:0] err_out
 );
@@ -69,7 +74,43 @@ module prs_dq_twosum (
       .out_data({err_keep, sum_keep, sum_new, use_out})
   );
 
-  assign sum_out = use_out ? sum_new : sum_keep;
-  assign err_out = use_out ? err_next : err_keep;
+  generate
+    if (LOW == 0) begin : g_pair
+      assign sum_out = use_out ? sum_new : sum_keep;
+      assign err_out = use_out ? err_next : err_keep;
+    end else begin : g_triple
+      // E PLUS LOW PART OF THE TERM
+      wire [FP_W-1:0] err_low;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [FP_W-1:0] err_low_unused;  // dropped as above
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      prs_dq_fadd u_low (
+          .clk(clk),
+          .a  (err_next),
+          .b  (term_low),
+          .sum(err_low),
+          .err(err_low_unused)
+      );
+
+      wire [FP_W-1:0] err_last;
+      wire [FP_W-1:0] sum_last;
+      wire use_last;
+
+      prs_dq_pipe #(
+          .WIDTH(2 * FP_W + 1),
+          .DEPTH(ADD_LAT)
+      ) u_third_delay (
+          .clk     (clk),
+          .rst_n   (1'b1),
+          .clear   (1'b0),
+          .in_data ({err_keep, use_out ? sum_new : sum_keep, use_out}),
+          .out_data({err_last, sum_last, use_last})
+      );
+
+      assign sum_out = sum_last;
+      assign err_out = use_last ? err_low : err_last;
+    end
+  endgenerate
 
 endmodule

@@ -7,6 +7,7 @@ SEED ?= 7
 export COCOTB_RANDOM_SEED := $(SEED)
 BUILD_R ?= 0
 export BUILD_R
+PYTHON ?= python3
 
 # RTL_ROOT points at a copy of the tree to run a planted fault against this bench.
 RTL_ROOT ?= $(REPO)
@@ -19,5 +20,22 @@ VERILOG_SOURCES := $(RTL_ROOT)/rtl/common/prs_fifo.v \
 EXTRA_ARGS += +incdir+$(RTL_ROOT)/rtl/include --assert --x-assign unique --x-initial unique \
               -GBUILD_R=$(BUILD_R)
 PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
+BUILD_ARGS += $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(shell nproc))
+
+# The model check and both builds run by default, each build with its own
+# results file, and the first failure stops the run.
+.DEFAULT_GOAL := regress
 
 include $(shell cocotb-config --makefiles)/Makefile.sim
+
+.PHONY: regress model
+model:
+	$(PYTHON) -m pytest -q -p no:cacheprovider test_dq_model.py
+
+# The build folder is named here, because the cocotb makefiles export
+# SIM_BUILD, so the inner make would otherwise inherit the outer build's.
+regress: model
+	$(MAKE) sim BUILD_R=0 SIM_BUILD=$(REPO)/build/dq/sim_build_r0 \
+	  COCOTB_RESULTS_FILE=$(REPO)/build/dq/results_r0.xml
+	$(MAKE) sim BUILD_R=1 SIM_BUILD=$(REPO)/build/dq/sim_build_r1 \
+	  COCOTB_RESULTS_FILE=$(REPO)/build/dq/results_r1.xml

@@ -121,16 +121,30 @@ def y_row(total, ws_bits, absmax_bits):
     return bits
 
 
-def y_group(partials, ws_bits_list, absmax_bits):
-    """Per row and group: compensated (s, e) sum in ascending K."""
+def split_product(partial, ws):
+    """Exact pair of a product: v_hi = RNE_24(P * ws) and v_lo = P * ws - v_hi."""
+    v_hi = mul(partial, ws)
+    # An exact zero remainder is +0, as x - x is.
+    v_lo = Num(partial.value * ws.value - v_hi.value)
+    return v_hi, v_lo
+
+
+def y_group(partials, ws_bits_list, absmax_bits, build_r=False):
+    """Per row and group: compensated (s, e) sum in ascending K.
+
+    Build R also adds the low part of each product to e after the rounding
+    error of s.
+    """
     s = POS_ZERO
     e = POS_ZERO
     for partial, ws_bits in zip(partials, ws_bits_list):
-        v = mul(Num(partial), bf16_decode(ws_bits))
+        v, v_lo = split_product(Num(partial), bf16_decode(ws_bits))
         s_next = add(s, v)
         exact = s.value + v.value
         error = Num(exact - s_next.value)
         e = add(e, error)
+        if build_r:
+            e = add(e, v_lo)
         s = s_next
     total = add(s, e)
     y24 = mul(total, act_scale(absmax_bits))

@@ -100,7 +100,19 @@ def random_bf16(rng, lo, hi, positive=False):
     return (sign << 15) | ((rng.randint(lo, hi) + 127) << 7) | rng.getrandbits(7)
 
 
-def fill_random(job, rng, sum_range=None, scale_exp=(-20, 20)):
+def span_value(rng):
+    """A span value anywhere in the accumulator range, with a random number of significant bits."""
+    pick = rng.random()
+    if pick < 0.05:
+        return rng.choice([-(1 << (ACC_W - 1)), (1 << (ACC_W - 1)) - 1, 0, 1, -1])
+    if pick < 0.35:
+        return rng.randint(-(1 << (ACC_W - 1)), (1 << (ACC_W - 1)) - 1)
+    bits = rng.randint(1, ACC_W - 1)
+    value = rng.getrandbits(bits) | (1 << (bits - 1))
+    return -value if rng.random() < 0.5 else value
+
+
+def fill_random(job, rng, sum_range=None, scale_exp=(-20, 20), full_range=False):
     """Random scales and span sums; expected outputs follow from the model."""
     group_sum = (sum_range or 128 * 127) << FRAC_W
     row_sum = (sum_range or (1 << 21)) << FRAC_W
@@ -120,10 +132,12 @@ def fill_random(job, rng, sum_range=None, scale_exp=(-20, 20)):
         for tok in range(job.batch):
             for r in range(t["rows"]):
                 if job.smode == GROUP:
-                    t["sums"][(tok, r)] = [rng.randint(-group_sum, group_sum)
+                    t["sums"][(tok, r)] = [span_value(rng) if full_range else
+                                           rng.randint(-group_sum, group_sum)
                                            for _ in range(t["c"])]
                 elif t["rb_last"]:
-                    t["sums"][(tok, r)] = [rng.randint(-row_sum, row_sum)]
+                    t["sums"][(tok, r)] = [span_value(rng) if full_range else
+                                           rng.randint(-row_sum, row_sum)]
 
 
 def expected_outputs(job):
@@ -144,7 +158,8 @@ def expected_outputs(job):
                             partials.append(p)
                             scales.append(t["scales"][r * t["c"] + c])
                     partials = [Fraction(p, 1 << FRAC_W) for p in partials]
-                    out[(tok, n)] = model.y_group(partials, scales, job.absmax[tok])
+                    out[(tok, n)] = model.y_group(partials, scales, job.absmax[tok],
+                                                  build_r=bool(BUILD_R))
                 else:
                     ws = job.ws_tensor if job.smode == TENSOR else last["scales"][r]
                     total = Fraction(last["sums"][(tok, r)][0], 1 << FRAC_W)
@@ -158,7 +173,7 @@ def bundles_of_tile(job, t, rng=None):
     Positions outside the mask carry random values, because nothing defines them.
     """
     def filler():
-        return rng.randint(-(1 << 20), 1 << 20) if rng else 0
+        return span_value(rng) if rng else 0
 
     result = []
     for tok in range(job.batch):
@@ -521,7 +536,7 @@ async def test_directed_group(dut):
     assert bench.status == [(1, 0, 0)]
 
 
-async def random_jobs(dut, seed_offset, modes, count, **kwargs):
+async def random_jobs(dut, seed_offset, modes, count, full_range=False, **kwargs):
     bench, rng = await start(dut, seed_offset, **kwargs)
     jobs = []
     for i in range(count):
@@ -532,7 +547,7 @@ async def random_jobs(dut, seed_offset, modes, count, **kwargs):
         stride = 64 * ceil_div(2 * n, 64) + 64 * rng.randint(0, 2)
         y_addr = 0x100000 * (i + 1) + 64 * rng.randint(0, 127)
         job = Job(rng, i % 2, smode, batch, n, k, y_addr, stride)
-        fill_random(job, rng)
+        fill_random(job, rng, full_range=full_range)
         jobs.append(job)
     # Both slots hold one job each at a time, so run jobs in pairs.
     total = 0
@@ -774,3 +789,132 @@ async def test_scale_reuse_small(dut):
     await bench.run_jobs([first, second])
     check_memory(bench, [first, second])
     assert [code for _, code, _ in bench.status] == [0, 0], bench.status
+
+
+# BUILD R: 40-BIT SPANS WITH 9 FRACTION BITS
+def subnormal_count(outputs):
+    return sum(1 for bits in outputs.values() if (bits & 0x7F80) == 0 and (bits & 0x7F))
+
+
+if BUILD_R:
+    @cocotb.test()
+    async def test_r_random_full_range(dut):
+        """Spans anywhere in the 40-bit range, per tensor, per row and per group."""
+        await random_jobs(dut, 20, [TENSOR, ROW, GROUP], 6, full_range=True)
+
+    @cocotb.test()
+    async def test_r_directed_row(dut):
+        """Sums of more than 24 bits, ties below the integer bit, range ends and tiny scales, per row."""
+        bench, rng = await start(dut, 21)
+        job = Job(rng, 1, ROW, 2, 24, 384, 0x60000, 64 * 4, absmax=[0x42FE, 0x3F80])
+        fill_random(job, rng)
+        tile = job.tiles[-1]
+        top = 1 << 39
+        # The first four are 24-bit ties that land on a BF16 tie, so the
+        # direction of the first rounding shows in the output.
+        cases = [
+            ((1 << 33) + (1 << 25) + (1 << 9), 0x3F80), ((1 << 33) + (1 << 25) + (3 << 9), 0x3F80),
+            ((1 << 24) + (1 << 16) + 1, 0x3F80), ((1 << 24) + (1 << 16) + 3, 0x3F80),
+            (-(1 << 24) - 1, 0x3F80), ((1 << 25) + 2, 0xBF80),
+            (top - 1, 0x3FFF), (-top, 0x3F80), (-top, 0xBFFF), (top - 1, 0x7F7F),
+            (0, 0xBF80), (1, 0x3F80), (-1, 0x3F80), (1, 0x0080),               # zeros and 2^-9
+            (1, 0x0001), ((1 << 33) + 1, 0x0040),                              # subnormal scale
+            (77 << 9, 0x0080), (-(100 << 9) - 3, 0x0080), (255, 0x0080),       # BF16 subnormals
+            (0x5A5A5A5A5A - top, 0x3F81), (0x123456789, 0x40FF), (-0x3FFFFFFFF, 0x3C01),
+            ((1 << 34) - 1, 0x3FFF), (-(1 << 34), 0x3F80),
+        ]
+        for r, (total, ws) in enumerate(cases):
+            tile["scales"][r] = ws
+            for tok in range(2):
+                tile["sums"][(tok, r)] = [total]
+        bench.set_job(job)
+        await bench.run_jobs([job])
+        count = check_memory(bench, [job])
+        assert bench.status == [(1, 0, 0)]
+        y = expected_outputs(job)
+        ties = [y[(0, r)] for r in range(4)]
+        assert ties == [0x4B80, 0x4B81, 0x4700, 0x4701], [hex(v) for v in ties]
+        assert y[(1, 10)] == 0x8000, hex(y[(1, 10)])
+        assert subnormal_count(y) >= 4, "too few subnormal outputs"
+        dut._log.info("directed build R per-row outputs checked: %d", count)
+
+    @cocotb.test()
+    async def test_r_directed_tensor(dut):
+        """One tiny scale for the whole tensor, so most outputs are BF16 subnormals."""
+        bench, rng = await start(dut, 22)
+        job = Job(rng, 0, TENSOR, 3, 300, 500, 0x70000, 64 * 10,
+                  absmax=[0x3F80, 0x3F00, 0x3E80])
+        fill_random(job, rng)
+        job.ws_tensor = 0x8080
+        job.tiles[0]["scales"] = [0x8080]
+        for t in job.tiles:
+            for key in t["sums"]:
+                t["sums"][key] = [rng.randint(-(127 << 9), 127 << 9)]
+        await bench.run_jobs([job])
+        count = check_memory(bench, [job])
+        y = expected_outputs(job)
+        assert subnormal_count(y) >= count // 2, "too few subnormal outputs"
+        dut._log.info("per-tensor outputs checked: %d, subnormal %d", count, subnormal_count(y))
+
+    @cocotb.test()
+    async def test_r_directed_group(dut):
+        """Cancellation where only the low part of a product survives, per group."""
+        bench, rng = await start(dut, 23)
+        job = Job(rng, 0, GROUP, 2, 8, 384 * 2 + 100, 0x80000, 64 * 2,
+                  absmax=[0x42FE, 0x3F80])
+        fill_random(job, rng)
+        big = 127 << 28
+        top = 1 << 39
+        plan = {
+            0: ([big, 1, -big, 0, 0, 0, 0], [0x3F80] * 7),
+            1: ([big + 1, -big, 0, 0, 0, 0, 0], [0x3F80] * 7),
+            2: ([top - 1, -(top - 1), 5, 0, 0, 0, 0], [0x3FFF] * 7),
+            3: ([-top, 1 << 38, 1 << 38, 1, 0, 0, 0], [0x3F81] * 7),
+            4: ([(37 << 9) + 5, -(3 << 9), 1, 0, 0, 1, 2], [0x0080] * 7),
+            5: ([big + 12345, 3, -(big + 12345), 7, 0, 0, 0],
+                [0x3F9B, 0x3F80, 0x3F9B, 0x3F80, 0x3F80, 0x3F80, 0x3F80]),
+            6: ([0] * 7, [0xBF80] * 7),
+            7: ([top - 1, -top, top - 1, -top, 1 << 35, -1, 3], [0x3FFF] * 7),
+        }
+        for t in job.tiles:
+            for r in range(t["rows"]):
+                terms, scales = plan[r]
+                for c in range(t["c"]):
+                    g = 3 * t["slice"] + c
+                    t["scales"][r * t["c"] + c] = scales[g]
+                    for tok in range(2):
+                        t["sums"][(tok, r)][c] = terms[g]
+        await bench.run_jobs([job])
+        check_memory(bench, [job])
+        assert bench.status == [(0, 0, 0)]
+        y = expected_outputs(job)
+        # With as = 1, the first two rows give exactly 2^-9.
+        assert y[(0, 0)] == 0x3B00 and y[(0, 1)] == 0x3B00, (hex(y[(0, 0)]), hex(y[(0, 1)]))
+        assert y[(0, 6)] == 0x0000, hex(y[(0, 6)])
+        assert subnormal_count(y) >= 1, "no subnormal output"
+
+    @cocotb.test()
+    async def test_r_random_group_cancel(dut):
+        """Random 40-bit terms whose high parts cancel, leaving low parts and small terms."""
+        bench, rng = await start(dut, 24)
+        job = Job(rng, 1, GROUP, 2, 40, 384 * 3 + 200, 0x90000, 128)
+        fill_random(job, rng)
+        groups = sum(t["c"] for t in job.tiles if t["rb"] == 0)
+        for r in range(job.n):
+            scales = [random_bf16(rng, -20, 20) for _ in range(groups)]
+            small = 1 << rng.choice([4, 12, 20, 30])
+            for tok in range(job.batch):
+                terms = [rng.randint(-small, small) for _ in range(groups)]
+                first, second = sorted(rng.sample(range(groups), 2))
+                big = rng.randint(1 << 30, (1 << 38) - 1) * rng.choice([1, -1])
+                terms[first], terms[second] = big + rng.randint(-(1 << 14), 1 << 14), -big
+                scales[second] = scales[first]
+                i = 0
+                for t in job.tiles:
+                    for c in range(t["c"]):
+                        t["sums"][(tok, r)][c] = terms[i]
+                        t["scales"][r * t["c"] + c] = scales[i]
+                        i += 1
+        await bench.run_jobs([job])
+        count = check_memory(bench, [job])
+        dut._log.info("build R cancellation outputs checked: %d", count)
