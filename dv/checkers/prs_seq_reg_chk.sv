@@ -15,6 +15,10 @@ module prs_seq_reg_chk (
     input wire [ 1:0] s_axil_rresp,
     input wire        s_axil_rvalid,
     input wire        s_axil_rready,
+    input wire        aw_full,
+    input wire        w_full,
+    input wire        ar_full,
+    input wire        rd_fire,
     input wire [15:0] ring_size,
     input wire [15:0] ring_head,
     input wire [15:0] ring_tail,
@@ -47,17 +51,30 @@ module prs_seq_reg_chk (
       s_axil_rresp
   )));
 
-  a_aw_with_w :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_awready == s_axil_wready);
-
-  a_accept_valid :
+  // Each channel takes a request only into its empty buffer.
+  a_ready_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (s_axil_awready |-> s_axil_awvalid && s_axil_wvalid) and (s_axil_arready |-> s_axil_arvalid));
+      (s_axil_awready |-> !aw_full) and (s_axil_wready |-> !w_full) and
+      (s_axil_arready |-> !ar_full));
 
-  // A write and a read offered together are taken write first.
+  a_fill_on_take :
+  assert property (@(posedge clk) disable iff (!rst_n) ($rose(
+      aw_full
+  ) |-> $past(
+      s_axil_awvalid && s_axil_awready
+  )) and($rose(
+      w_full
+  ) |-> $past(
+      s_axil_wvalid && s_axil_wready
+  )) and($rose(
+      ar_full
+  ) |-> $past(
+      s_axil_arvalid && s_axil_arready
+  )));
+
+  // A read waits while a whole write is held.
   a_write_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (s_axil_awvalid && s_axil_wvalid) |-> !s_axil_arready);
+  assert property (@(posedge clk) disable iff (!rst_n) (aw_full && w_full) |-> !rd_fire);
 
   // RING INDICES
   a_head_in_ring :
@@ -102,6 +119,10 @@ bind prs_reg prs_seq_reg_chk u_prs_seq_reg_chk (
     .s_axil_rresp  (s_axil_rresp),
     .s_axil_rvalid (s_axil_rvalid),
     .s_axil_rready (s_axil_rready),
+    .aw_full       (aw_full),
+    .w_full        (w_full),
+    .ar_full       (ar_full),
+    .rd_fire       (rd_fire),
     .ring_size     (prs_reg_ring_size),
     .ring_head     (prs_reg_ring_head),
     .ring_tail     (prs_reg_ring_tail),

@@ -1,1 +1,2 @@
 dv/checkers/prs_lut_fresh_chk.sv
+dv/checkers/prs_top_chk.sv

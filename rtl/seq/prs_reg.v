@@ -12,18 +12,18 @@ module prs_reg #(
     // verilator lint_off UNUSEDSIGNAL
     input  wire [11:0] s_axil_awaddr,
     input  wire        s_axil_awvalid,
-    output wire        s_axil_awready,
+    output reg         s_axil_awready,
     input  wire [31:0] s_axil_wdata,
     input  wire [ 3:0] s_axil_wstrb,
     input  wire        s_axil_wvalid,
-    output wire        s_axil_wready,
+    output reg         s_axil_wready,
     output reg  [ 1:0] s_axil_bresp,
     output reg         s_axil_bvalid,
     input  wire        s_axil_bready,
     input  wire [11:0] s_axil_araddr,
     // verilator lint_on UNUSEDSIGNAL
     input  wire        s_axil_arvalid,
-    output wire        s_axil_arready,
+    output reg         s_axil_arready,
     output reg  [31:0] s_axil_rdata,
     output reg  [ 1:0] s_axil_rresp,
     output reg         s_axil_rvalid,
@@ -58,7 +58,6 @@ module prs_reg #(
   localparam [31:0] BUILD_VALUE = {8'd0, ADDR_W[7:0], LANES[7:0], 7'd0, BUILD_R[0]};
 
   // STATE
-  reg                 alive;  // first cycle after reset release onward
   reg [         31:6] base_lo;
   reg [BASE_HI_W-1:0] base_hi;
   reg [          1:0] irq_status;
@@ -71,25 +70,71 @@ module prs_reg #(
 
   assign prs_reg_ring_base = {base_hi, base_lo, 6'd0};
 
-  wire busy = (prs_reg_ring_done != prs_reg_ring_head);
+  wire        busy = (prs_reg_ring_done != prs_reg_ring_head);
   wire [15:0] size_last = prs_reg_ring_size - 16'd1;
 
-  // HANDSHAKES
-  // A write and a read offered together are served write first, so the read
-  // waits one cycle and returns the new value.
-  wire wr_fire = alive && s_axil_awvalid && s_axil_wvalid && (!s_axil_bvalid || s_axil_bready);
-  wire rd_fire = alive && s_axil_arvalid && (!s_axil_rvalid || s_axil_rready) &&
-      !(s_axil_awvalid && s_axil_wvalid);
+  // REQUEST BUFFERS
+  // The ready outputs come from flops, so each channel takes a request only
+  // into an empty buffer and drops ready for the cycle after.
+  reg         aw_full;
+  reg  [11:2] aw_addr;
+  reg         w_full;
+  reg  [31:0] w_data;
+  reg  [ 3:0] w_strb;
+  reg         ar_full;
+  reg  [11:2] ar_addr;
 
-  assign s_axil_awready = wr_fire;
-  assign s_axil_wready  = wr_fire;
-  assign s_axil_arready = rd_fire;
+  wire        aw_take = s_axil_awvalid && s_axil_awready;
+  wire        w_take = s_axil_wvalid && s_axil_wready;
+  wire        ar_take = s_axil_arvalid && s_axil_arready;
+
+  // A write has arrived once its address and data are both held. A held read
+  // waits while a whole write is held, so a read and a write arriving together
+  // are served write first and the read returns the new value.
+  wire        wr_held = aw_full && w_full;
+  wire        wr_fire = wr_held && (!s_axil_bvalid || s_axil_bready);
+  wire        rd_fire = ar_full && !wr_held && (!s_axil_rvalid || s_axil_rready);
+
+  wire        aw_full_next = aw_take || (aw_full && !wr_fire);
+  wire        w_full_next = w_take || (w_full && !wr_fire);
+  wire        ar_full_next = ar_take || (ar_full && !rd_fire);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_full        <= 1'b0;
+      aw_addr        <= 10'd0;
+      w_full         <= 1'b0;
+      w_data         <= 32'd0;
+      w_strb         <= 4'd0;
+      ar_full        <= 1'b0;
+      ar_addr        <= 10'd0;
+      s_axil_awready <= 1'b0;
+      s_axil_wready  <= 1'b0;
+      s_axil_arready <= 1'b0;
+    end else begin
+      aw_full        <= aw_full_next;
+      w_full         <= w_full_next;
+      ar_full        <= ar_full_next;
+      s_axil_awready <= !aw_full_next;
+      s_axil_wready  <= !w_full_next;
+      s_axil_arready <= !ar_full_next;
+
+      if (aw_take) begin
+        aw_addr <= s_axil_awaddr[11:2];
+      end
+      if (w_take) begin
+        w_data <= s_axil_wdata;
+        w_strb <= s_axil_wstrb;
+      end
+      if (ar_take) begin
+        ar_addr <= s_axil_araddr[11:2];
+      end
+    end
+  end
 
   // WRITE DECODE
-  wire [31:0] wmask = {
-    {8{s_axil_wstrb[3]}}, {8{s_axil_wstrb[2]}}, {8{s_axil_wstrb[1]}}, {8{s_axil_wstrb[0]}}
-  };
-  wire [11:0] waddr = {s_axil_awaddr[11:2], 2'b00};
+  wire [31:0] wmask = {{8{w_strb[3]}}, {8{w_strb[2]}}, {8{w_strb[1]}}, {8{w_strb[0]}}};
+  wire [11:0] waddr = {aw_addr, 2'b00};
 
   wire wr_ctrl = wr_fire && (waddr == PRS_REG_CTRL);
   wire wr_base_lo = wr_fire && (waddr == PRS_REG_RING_BASE_LO);
@@ -104,11 +149,11 @@ module prs_reg #(
   wire [31:0] base_hi_word = {{(32 - BASE_HI_W) {1'b0}}, base_hi};
   // Only the implemented bits of the merged words are kept.
   // verilator lint_off UNUSEDSIGNAL
-  wire [31:0] base_lo_new = (base_lo_word & ~wmask) | (s_axil_wdata & wmask);
-  wire [31:0] base_hi_new = (base_hi_word & ~wmask) | (s_axil_wdata & wmask);
+  wire [31:0] base_lo_new = (base_lo_word & ~wmask) | (w_data & wmask);
+  wire [31:0] base_hi_new = (base_hi_word & ~wmask) | (w_data & wmask);
   // verilator lint_on UNUSEDSIGNAL
-  wire [15:0] size_new = (prs_reg_ring_size & ~wmask[15:0]) | (s_axil_wdata[15:0] & wmask[15:0]);
-  wire [15:0] head_new = (prs_reg_ring_head & ~wmask[15:0]) | (s_axil_wdata[15:0] & wmask[15:0]);
+  wire [15:0] size_new = (prs_reg_ring_size & ~wmask[15:0]) | (w_data[15:0] & wmask[15:0]);
+  wire [15:0] head_new = (prs_reg_ring_head & ~wmask[15:0]) | (w_data[15:0] & wmask[15:0]);
 
   // RING_SIZE of 0 means 65,536 slots, so every index is in range.
   wire head_bad = (prs_reg_ring_size != 16'd0) && (head_new >= prs_reg_ring_size);
@@ -133,7 +178,6 @@ module prs_reg #(
   // REGISTER UPDATES
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alive             <= 1'b0;
       prs_reg_enable    <= 1'b0;
       base_lo           <= 26'd0;
       base_hi           <= {BASE_HI_W{1'b0}};
@@ -148,10 +192,8 @@ module prs_reg #(
       err_loc           <= {ADDR_W{1'b0}};
       err_job           <= 16'd0;
     end else begin
-      alive <= 1'b1;
-
-      if (wr_ctrl && s_axil_wstrb[0]) begin
-        prs_reg_enable <= s_axil_wdata[PRS_CTRL_ENABLE];
+      if (wr_ctrl && w_strb[0]) begin
+        prs_reg_enable <= w_data[PRS_CTRL_ENABLE];
       end
 
       if (ring_ok && wr_base_lo) begin
@@ -189,15 +231,15 @@ module prs_reg #(
       // A hardware set wins over RESUME and over a software clear.
       if (prs_seq_err_set) begin
         prs_reg_halted <= 1'b1;
-      end else if (wr_ctrl && s_axil_wstrb[0] && s_axil_wdata[PRS_CTRL_RESUME]) begin
+      end else if (wr_ctrl && w_strb[0] && w_data[PRS_CTRL_RESUME]) begin
         prs_reg_halted <= 1'b0;
       end
 
-      irq_status <= (irq_status & ~({2{wr_irq_st && s_axil_wstrb[0]}} & s_axil_wdata[1:0])) |
+      irq_status <= (irq_status & ~({2{wr_irq_st && w_strb[0]}} & w_data[1:0])) |
           {prs_seq_err_set, prs_seq_irq_done};
 
-      if (wr_irq_en && s_axil_wstrb[0]) begin
-        irq_enable <= s_axil_wdata[1:0];
+      if (wr_irq_en && w_strb[0]) begin
+        irq_enable <= w_data[1:0];
       end
 
       if (prs_seq_err_set) begin
@@ -222,7 +264,7 @@ module prs_reg #(
   end
 
   // READ MUX
-  wire [11:0] raddr = {s_axil_araddr[11:2], 2'b00};
+  wire [11:0] raddr = {ar_addr, 2'b00};
   wire [63:0] err_loc_word = {{(64 - ADDR_W) {1'b0}}, err_loc};
   reg  [31:0] rd_value;
   reg         rd_legal;
