@@ -1,0 +1,463 @@
+from fractions import Fraction
+
+import cocotb
+import numpy as np
+
+from env import ADDR_W, Testbench
+from prs_model import build as bd
+from prs_model import job as jb
+from prs_model import numerics as nm
+from prs_model import packing as pk
+from prs_model import reference as rf
+from prs_model import stream as st
+
+RING_BASE = 0x00_1000_0000
+RING_SLOTS = 64
+
+AFFINE = jb.FLAG_IRQ | jb.FLAG_AFFINE
+RESIDUALS = jb.FLAG_IRQ | jb.FLAG_RESIDUALS
+BOTH = jb.FLAG_IRQ | jb.FLAG_AFFINE | jb.FLAG_RESIDUALS
+ONE = 0x3F80
+
+
+class BuildRBench(Testbench):
+    """The top-level testbench with the float64 reference taking offsets and residuals."""
+
+    def check_reference(self, outcomes, images):
+        by_tag = {}
+        for image in images:
+            by_tag.setdefault(image.desc.tag, image)
+        for outcome in outcomes:
+            if outcome.desc is None or not outcome.blocks:
+                continue
+            image = by_tag.get(outcome.desc.tag)
+            if image is None:
+                continue
+            d = outcome.desc
+            rows = sum(b.rows for b in outcome.blocks)
+            y = np.zeros((d.batch, rows), dtype=np.uint16)
+            for t in range(d.batch):
+                raw = self.mem.read((d.y_addr + t * d.y_stride) % 2 ** ADDR_W, 2 * rows)
+                y[t] = np.frombuffer(raw, dtype="<u2")
+            reference = rf.reference_outputs(image.weights.head(rows), [t.q for t in outcome.quant],
+                                             [float(t.scale) for t in outcome.quant])
+            bad = rf.ulp_violations(y, reference)
+            if len(bad):
+                t, n = bad[0]
+                self.log.error("job %d output t=%d n=%d: seen %#06x, float64 %r", outcome.index, t, n,
+                               int(y[t, n]), float(reference[t, n]))
+            assert len(bad) == 0, f"job {outcome.index}: {len(bad)} outputs more than one ulp from float64"
+
+
+async def start(dut, seed, slots=RING_SLOTS, **kwargs):
+    tb = BuildRBench(dut, seed, **kwargs)
+    assert tb.config.build_r == 1, "these tests need the block built with BUILD_R = 1"
+    await tb.reset()
+    await tb.setup_ring(RING_BASE, slots)
+    return tb
+
+
+def expect_codes(outcomes, codes):
+    seen = [(o.index, o.code) for o in outcomes]
+    assert [o.code for o in outcomes] == codes, f"model outcomes {seen}, test expects {codes}"
+
+
+async def resume_and_check(tb, images):
+    await tb.clear_irq()
+    await tb.write_reg(jb.REG_CTRL, 0x3)
+    outcomes = tb.model.run(tb.model_mem, tb.faults)
+    budget = tb.cycle_budget(images)
+    await tb.wait_irq(budget)
+    await tb.settle(budget)
+    await tb.check(outcomes, images)
+    return outcomes
+
+
+def equal_token(k, value=ONE):
+    """A token whose values are all equal, so every q is 127 or -127."""
+    return np.full(k, value, dtype=np.uint16)
+
+
+def entry_address(image, tile, row, entry):
+    """Byte holding bit 0 of a residual entry: beat floor(r / 7), bit 68 m + 17 e."""
+    bit = 68 * (row % 7) + 17 * entry
+    return image.desc.w_addr + (tile.residual_start + row // 7) * 64 + bit // 8
+
+
+# FLAGS AND SCALE GRANULARITY
+
+async def flags_in_each_granularity(dut, seed, flags):
+    tb = await start(dut, seed)
+    shapes = [(300, 1000, 1), (40, 129, 2), (7, 2048, 3)]
+    images = [tb.factory.make(n, k, pk.PACK_2BIT, scale_mode, batch=batch, flags=flags, low_exp=-12, high_exp=4)
+              for scale_mode in st.SCALE_MODES for n, k, batch in shapes]
+    outcomes = await tb.run_jobs(images)
+    expect_codes(outcomes, [0] * len(images))
+
+
+@cocotb.test()
+async def test_r_affine(dut):
+    """AFFINE alone at per tensor, per row and per group, offsets over the whole int8 range."""
+    await flags_in_each_granularity(dut, 101, AFFINE)
+
+
+@cocotb.test()
+async def test_r_residuals(dut):
+    """RESIDUALS alone at per tensor, per row and per group."""
+    await flags_in_each_granularity(dut, 102, RESIDUALS)
+
+
+@cocotb.test()
+async def test_r_affine_and_residuals(dut):
+    """AFFINE and RESIDUALS together at per tensor, per row and per group."""
+    await flags_in_each_granularity(dut, 103, BOTH)
+
+
+@cocotb.test()
+async def test_r_offset_ends(dut):
+    """Every offset at -128 and then at +127, in each granularity."""
+    tb = await start(dut, 104)
+    images = []
+    for raw in (-128, 127):
+        for scale_mode in st.SCALE_MODES:
+            weights = bd.make_weights(tb.rng, 260, 800, pk.PACK_2BIT, scale_mode, affine=True)
+            weights.offsets[...] = raw
+            images.append(tb.factory.make(260, 800, pk.PACK_2BIT, scale_mode, flags=AFFINE, weights=weights))
+    outcomes = await tb.run_jobs(images)
+    expect_codes(outcomes, [0] * len(images))
+
+
+# PACKINGS AND PACKED TILES
+
+@cocotb.test()
+async def test_r_packings(dut):
+    """Every packing with offsets and residuals, each scale granularity."""
+    tb = await start(dut, 111)
+    images = [tb.factory.make(270, 900, packing, scale_mode, flags=BOTH)
+              for packing in pk.PACKINGS for scale_mode in st.SCALE_MODES]
+    outcomes = await tb.run_jobs(images)
+    expect_codes(outcomes, [0] * len(images))
+
+
+@cocotb.test()
+async def test_r_packed_tiles(dut):
+    """Tiles of 128 elements: K = 128 and K = 2,048, whose last slice is 128, with odd row counts."""
+    tb = await start(dut, 112)
+    images = []
+    for k in (128, 2048):
+        for scale_mode in st.SCALE_MODES:
+            for n, packing in ((300, pk.PACK_2BIT), (4, pk.PACK_5TRIT), (257, pk.PACK_3OF4)):
+                images.append(tb.factory.make(n, k, packing, scale_mode, flags=BOTH,
+                                              residuals={"fill": 0.8, "duplicate": 0.2}))
+    images.append(tb.factory.make(300, 128, pk.PACK_2BIT, st.SCALE_ROW, flags=RESIDUALS, residuals={"fill": 1.0}))
+    images.append(tb.factory.make(300, 128, pk.PACK_2BIT, st.SCALE_ROW, flags=AFFINE))
+    outcomes = await tb.run_jobs(images)
+    expect_codes(outcomes, [0] * len(images))
+
+
+# RESIDUAL CORNERS
+
+@cocotb.test()
+async def test_r_tail_index(dut):
+    """Residual indices from kw to 383 in the short last slice of K = 1,000 and K = 129 add zero."""
+    tb = await start(dut, 121)
+    images = []
+    for k in (1000, 129):
+        for scale_mode in st.SCALE_MODES:
+            images.append(tb.factory.make(270, k, pk.PACK_2BIT, scale_mode, flags=BOTH,
+                                          residuals={"fill": 0.9, "tail": 0.5}))
+    # large residuals that land only in the tail, so any of them counted shows
+    weights = bd.make_weights(tb.rng, 40, 129, pk.PACK_2BIT, st.SCALE_ROW, residuals={"fill": 0.0})
+    weights.residuals[:, 0, :, 0] = [129, 200, 300, 383]
+    weights.residuals[:, 0, :, 1] = [0x7E, 0xFE, 0x7E, 0x77]
+    images.append(tb.factory.make(40, 129, flags=RESIDUALS, weights=weights))
+    outcomes = await tb.run_jobs(images)
+    expect_codes(outcomes, [0] * len(images))
+    assert not rf.residual_matrix(weights).any(), "the reference counts a tail residual"
+
+
+@cocotb.test()
+async def test_r_duplicate_residuals(dut):
+    """Two or more residuals of a row on one element add, in every scale granularity."""
+    tb = await start(dut, 122)
+    images = []
+    for scale_mode in st.SCALE_MODES:
+        images.append(tb.factory.make(100, 700, pk.PACK_2BIT, scale_mode, flags=BOTH,
+                                      residuals={"fill": 1.0, "duplicate": 0.7}))
+    weights = bd.make_weights(tb.rng, 30, 384, pk.PACK_2BIT, st.SCALE_ROW, residuals={"fill": 0.0})
+    weights.residuals[:, 0, :, 0] = np.arange(30)[:, None] * 12
+    weights.residuals[:, 0, :, 1] = [0x38, 0x38, 0xB0, 0x01]
+    images.append(tb.factory.make(30, 384, flags=RESIDUALS, weights=weights))
+    outcomes = await tb.run_jobs(images)
+    expect_codes(outcomes, [0] * len(images))
+
+
+@cocotb.test()
+async def test_r_e4m3_corners(dut):
+    """Residuals drawn from subnormals, the smallest normals, 240, 448, -448 and -0 only."""
+    tb = await start(dut, 123)
+    images = [tb.factory.make(120, 1000, pk.PACK_2BIT, scale_mode, flags=RESIDUALS, batch=2,
+                              residuals={"fill": 0.8, "values": bd.E4M3_SPECIALS})
+              for scale_mode in st.SCALE_MODES]
+    minus_zero = bd.make_weights(tb.rng, 20, 300, pk.PACK_2BIT, st.SCALE_ROW, residuals={"fill": 0.0})
+    minus_zero.residuals[:, 0, :, 0] = [0, 1, 150, 299]
+    minus_zero.residuals[:, 0, :, 1] = 0x80
+    images.append(tb.factory.make(20, 300, flags=RESIDUALS, weights=minus_zero))
+    outcomes = await tb.run_jobs(images)
+    expect_codes(outcomes, [0] * len(images))
+
+
+# BATCH
+
+@cocotb.test()
+async def test_r_batch(dut):
+    """Batch 1, 4 and 8 with offsets and residuals, per row and per group."""
+    tb = await start(dut, 131)
+    images = []
+    for batch in (1, 4, 8):
+        kinds = ["normal", "mixed", "sparse", "zero"] * 2
+        for scale_mode in (st.SCALE_ROW, st.SCALE_GROUP_MODE):
+            images.append(tb.factory.make(300, 1500, pk.PACK_2BIT, scale_mode, batch=batch, flags=BOTH,
+                                          act_kinds=kinds[:batch]))
+    outcomes = await tb.run_jobs(images)
+    expect_codes(outcomes, [0] * len(images))
+
+
+@cocotb.test()
+async def test_r_backpressure(dut):
+    """Offsets and residuals with random ready gaps and response delays on every port, 30% of cycles."""
+    tb = await start(dut, 132, backpressure=0.3, w_stall=0.3)
+    images = [tb.factory.make(n, k, packing, scale_mode, batch=batch, flags=BOTH)
+              for n, k, packing, scale_mode, batch in ((300, 700, pk.PACK_2BIT, st.SCALE_ROW, 2),
+                                                       (17, 2048, pk.PACK_5TRIT, st.SCALE_GROUP_MODE, 1),
+                                                       (256, 384, pk.PACK_3OF4, st.SCALE_TENSOR, 1),
+                                                       (300, 128, pk.PACK_2BIT, st.SCALE_GROUP_MODE, 3))]
+    outcomes = await tb.run_jobs(images)
+    expect_codes(outcomes, [0] * len(images))
+
+
+@cocotb.test()
+async def test_r_random_mix(dut):
+    """Random shapes, packings, granularities, batches and flags back to back, flags clear included."""
+    tb = await start(dut, 133)
+    rng = tb.rng
+    flag_sets = [jb.FLAG_IRQ, AFFINE, RESIDUALS, BOTH]
+    images = []
+    for _ in range(16):
+        k = int(rng.choice([128, 129, 383, 384, 385, 700, 1000, 2048, 3000]))
+        n = int(rng.choice([1, 2, 3, 4, 100, 255, 256, 257, 300]))
+        batch = int(rng.integers(1, 9))
+        residuals = {"fill": float(rng.choice([0.1, 0.5, 1.0])), "tail": 0.3, "duplicate": 0.2}
+        images.append(tb.factory.make(n, k, int(rng.integers(0, 3)), int(rng.integers(0, 3)), batch=batch,
+                                      flags=int(rng.choice(flag_sets)), residuals=residuals,
+                                      low_exp=-20, high_exp=20))
+    outcomes = await tb.run_jobs(images)
+    expect_codes(outcomes, [0] * len(images))
+
+
+# PER-GROUP CANCELLATION
+
+@cocotb.test()
+async def test_r_group_cancellation(dut):
+    """Per-group partials that cancel, so y depends on the low part of a partial.
+
+    Row 0 is +448 at index 0, +2^-9 at 1 and -448 at 128 of K = 256 with unit
+    scales and every q = 127, which gives y near 0.002. Row 1 adds offsets
+    +127/64 and -127/64 to the two groups, and row 2 leaves -2^-9 over.
+    """
+    tb = await start(dut, 141)
+    k = 256
+    trits = np.zeros((3, k), dtype=np.int8)
+    scales = np.full((3, 2), ONE, dtype=np.uint16)
+    offsets = np.array([[0, 0], [127, -127], [0, 0]])
+    entries = np.zeros((3, 1, 4, 2), dtype=np.int64)
+    entries[0, 0] = [(0, 0x7E), (1, 0x01), (128, 0xFE), (7, 0x00)]
+    entries[1, 0] = [(0, 0x7E), (5, 0x01), (128, 0xFE), (0, 0x00)]
+    entries[2, 0] = [(10, 0x7E), (130, 0xFE), (131, 0x81), (7, 0x00)]
+    weights = st.WeightSet(3, k, pk.PACK_2BIT, st.SCALE_GROUP_MODE, trits, scales, offsets, entries)
+    image = tb.factory.make(3, k, pk.PACK_2BIT, st.SCALE_GROUP_MODE, flags=BOTH, weights=weights,
+                            tokens=[equal_token(k)])
+    random_rows = tb.factory.make(200, 2000, pk.PACK_2BIT, st.SCALE_GROUP_MODE, flags=BOTH,
+                                  low_exp=-20, high_exp=20, residuals={"fill": 0.9, "special": 0.6})
+    outcomes = await tb.run_jobs([image, random_rows])
+    expect_codes(outcomes, [0, 0])
+    act = nm.rne(nm.INV_127)
+    want = [nm.to_bf16(nm.num(nm.rne(v * act))) for v in (Fraction(127, 512), Fraction(127, 512),
+                                                           -Fraction(127, 512))]
+    seen = [int(v) for v in outcomes[0].blocks[0].outputs[0]]
+    assert seen == want, f"model outputs {[hex(v) for v in seen]}, exact sums give {[hex(v) for v in want]}"
+
+
+# FLAGS CLEAR
+
+@cocotb.test()
+async def test_r_flags_clear_equals_build_d(dut):
+    """Build R with AFFINE and RESIDUALS clear gives the build D outputs for the same images."""
+    tb = await start(dut, 151)
+    images = [tb.factory.make(300, 1000, packing, scale_mode, batch=2, low_exp=-20, high_exp=20)
+              for packing in pk.PACKINGS for scale_mode in st.SCALE_MODES]
+    build_d = jb.Engine(jb.Config(build_r=0, lanes=tb.config.lanes, addr_w=ADDR_W))
+    d_mem = jb.ModelMemory(ADDR_W)
+    for image in images:
+        tb.factory.place(d_mem, image)
+    outcomes = await tb.run_jobs(images)
+    expect_codes(outcomes, [0] * len(images))
+
+    build_d.write(jb.REG_RING_BASE_LO, RING_BASE)
+    build_d.write(jb.REG_RING_SIZE, RING_SLOTS)
+    build_d.write(jb.REG_CTRL, 1)
+    for i, image in enumerate(images):
+        d_mem.write(build_d.slot_address(i), image.desc.pack())
+    build_d.write(jb.REG_RING_HEAD, len(images))
+    d_outcomes = build_d.run(d_mem)
+    expect_codes(d_outcomes, [0] * len(images))
+    for outcome, d_outcome, image in zip(outcomes, d_outcomes, images):
+        for block, d_block in zip(outcome.blocks, d_outcome.blocks):
+            assert np.array_equal(block.outputs, d_block.outputs), f"job {outcome.index}: build R and D differ"
+            for t in range(image.desc.batch):
+                address = image.desc.y_addr + t * image.desc.y_stride + 2 * d_block.row0
+                seen = np.frombuffer(bytes(tb.mem.read(address, 2 * d_block.rows)), dtype="<u2")
+                assert np.array_equal(seen, d_block.outputs[t]), f"job {outcome.index}: block differs from build D"
+
+
+# ERRORS
+
+async def residual_error(dut, seed, index, value, code):
+    """A bad entry in row block 1, slice 1 of a three-block job, then a job that must complete."""
+    tb = await start(dut, seed)
+    bad = tb.factory.make(600, 1000, pk.PACK_2BIT, st.SCALE_ROW, flags=BOTH, batch=2)
+    after = tb.factory.make(50, 500, pk.PACK_2BIT, st.SCALE_GROUP_MODE, flags=BOTH)
+    d = bad.desc
+    tile = st.tile_layout(d.n, d.k, d.packing, d.scale, True, True)[4]
+    bad.weights.residuals[256 + 19, 1, 2] = (index, value)
+    tb.factory.encode(bad)
+    outcomes = await tb.run_jobs([bad, after])
+    expect_codes(outcomes, [code])
+    assert outcomes[0].location == entry_address(bad, tile, 19, 2)
+    assert [b.block for b in outcomes[0].blocks] == [0]
+    outcomes = await resume_and_check(tb, [after])
+    expect_codes(outcomes, [0])
+
+
+@cocotb.test()
+async def test_r_error_index(dut):
+    """Residual index 384 in row block 1: block 0 is written, nothing after, and the next job completes."""
+    await residual_error(dut, 161, 384, 0x38, jb.ERR_W_RES_INDEX)
+
+
+@cocotb.test()
+async def test_r_error_nan(dut):
+    """E4M3 NaN residual in row block 1, then a job that must complete."""
+    await residual_error(dut, 162, 77, 0xFF, jb.ERR_W_RES_NAN)
+
+
+@cocotb.test()
+async def test_r_error_index_and_nan(dut):
+    """An entry with index 500 and a NaN value reports 0x25."""
+    await residual_error(dut, 163, 500, 0x7F, jb.ERR_W_RES_INDEX)
+
+
+@cocotb.test()
+async def test_r_error_order(dut):
+    """Errors in one residual beat rank by byte, and rank before an illegal code of their tile.
+
+    The empty entry with index 511 and the NaN rows of the padding are never
+    checked.
+    """
+    tb = await start(dut, 164)
+    image = tb.factory.make(40, 1000, pk.PACK_2BIT, st.SCALE_ROW, flags=BOTH)
+    d = image.desc
+    tiles = st.tile_layout(d.n, d.k, d.packing, d.scale, True, True)
+    image.weights.residuals[1, 1, 0] = (50, 0x7F)     # byte 8 of the beat
+    image.weights.residuals[0, 1, 3] = (450, 0x38)    # byte 6
+    image.weights.residuals[3, 0, 1] = (511, 0x00)
+    tb.factory.encode(image)
+    stream = bytearray(image.stream)
+    stream[tiles[1].weight_start * 64] |= 0x03
+    beat = tiles[0].residual_start * 64 + (40 // 7) * 64
+    word = int.from_bytes(stream[beat:beat + 64], "little")
+    for m in (40 % 7, 41 % 7):
+        for e in range(4):
+            word |= ((0x7F << 9) | 0x1FF) << (68 * m + 17 * e)
+    stream[beat:beat + 64] = word.to_bytes(64, "little")
+    image.stream = bytes(stream)
+    after = tb.factory.make(20, 300, flags=BOTH)
+    outcomes = await tb.run_jobs([image, after])
+    expect_codes(outcomes, [jb.ERR_W_RES_INDEX])
+    assert outcomes[0].location == d.w_addr + tiles[1].residual_start * 64 + 6
+    assert not outcomes[0].blocks
+    outcomes = await resume_and_check(tb, [after])
+    expect_codes(outcomes, [0])
+
+
+@cocotb.test()
+async def test_r_error_edges(dut):
+    """Residual errors in the first tile and in the last tile of a job.
+
+    A NaN in row 0, entry 0 of the first tile writes nothing. Index 384 in the
+    last entry of a residual beat (bits 459 to 475), in the last tile of a
+    packed K = 128 job, leaves row blocks 0 and 1 written.
+    """
+    tb = await start(dut, 165)
+    first = tb.factory.make(300, 800, pk.PACK_2BIT, st.SCALE_GROUP_MODE, flags=BOTH)
+    first.weights.residuals[0, 0, 0] = (3, 0x7F)
+    tb.factory.encode(first)
+    outcomes = await tb.run_jobs([first])
+    expect_codes(outcomes, [jb.ERR_W_RES_NAN])
+    tile = st.tile_layout(300, 800, pk.PACK_2BIT, st.SCALE_GROUP_MODE, True, True)[0]
+    assert outcomes[0].location == entry_address(first, tile, 0, 0) and not outcomes[0].blocks
+
+    last = tb.factory.make(600, 128, pk.PACK_3OF4, st.SCALE_ROW, flags=BOTH, batch=2)
+    last.weights.residuals[512 + 6, 0, 3] = (384, 0x38)
+    tb.factory.encode(last)
+    after = tb.factory.make(30, 128, pk.PACK_3OF4, st.SCALE_TENSOR, flags=BOTH)
+    await tb.clear_irq()
+    await tb.write_reg(jb.REG_CTRL, 0x3)
+    outcomes = await tb.run_jobs([last, after])
+    expect_codes(outcomes, [jb.ERR_W_RES_INDEX])
+    tile = st.tile_layout(600, 128, pk.PACK_3OF4, st.SCALE_ROW, True, True)[2]
+    assert outcomes[0].location == entry_address(last, tile, 6, 3) == last.desc.w_addr + tile.residual_start * 64 + 57
+    assert [b.block for b in outcomes[0].blocks] == [0, 1]
+    outcomes = await resume_and_check(tb, [after])
+    expect_codes(outcomes, [0])
+
+
+# WORST-CASE ACCUMULATOR
+
+def worst_case_image(factory, n, k, scale_mode):
+    slices = st.ceil_div(k, st.SLICE_K)
+    last_kw = k - st.SLICE_K * (slices - 1)
+    trits = np.ones((n, 4 * st.ceil_div(k, 4)), dtype=np.int8)
+    shape = {st.SCALE_TENSOR: (1,), st.SCALE_ROW: (n,), st.SCALE_GROUP_MODE: (n, st.ceil_div(k, 128))}[scale_mode]
+    scales = np.full(shape, ONE, dtype=np.uint16)
+    offsets = np.full(shape, 127)
+    entries = np.zeros((n, slices, 4, 2), dtype=np.int64)
+    for s in range(slices):
+        kw = last_kw if s == slices - 1 else st.SLICE_K
+        entries[:, s, :, 0] = [0, kw // 3, 2 * kw // 3, kw - 1]
+        entries[:, s, :, 1] = 0x7E
+    weights = st.WeightSet(n, k, pk.PACK_2BIT, scale_mode, trits, scales, offsets, entries)
+    return factory.make(n, k, pk.PACK_2BIT, scale_mode, batch=2, flags=BOTH, weights=weights,
+                        tokens=[equal_token(k), equal_token(k, 0xBF80)])
+
+
+@cocotb.test()
+async def test_r_worst_accumulator(dut):
+    """K = 32,768, every q = +-127, every trit +1, offsets +127/64 and four 448 residuals per row and slice.
+
+    |A| is just under 2^25, the most the 40-bit accumulator must hold.
+    """
+    tb = await start(dut, 171)
+    k = 32768
+    images = [worst_case_image(tb.factory, 8, k, scale_mode) for scale_mode in st.SCALE_MODES]
+    outcomes = await tb.run_jobs(images)
+    expect_codes(outcomes, [0] * len(images))
+    slices = st.ceil_div(k, st.SLICE_K)
+    exact = k * Fraction(64 + 127, 64) * 127 + slices * 4 * 448 * 127
+    assert 1 << 24 < exact < 1 << 25
+    for outcome in outcomes[:2]:
+        assert outcome.quant[0].q == [127] * k and outcome.quant[1].q == [-127] * k
+        for t, sign in ((0, 1), (1, -1)):
+            act = outcome.quant[t].scale
+            want = nm.to_bf16(nm.rne_num(nm.mul(nm.rne_num(nm.num(sign * exact)), nm.num(act))))
+            assert (outcome.blocks[0].outputs[t] == want).all(), "model row sum is not the worst case"
