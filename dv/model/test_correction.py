@@ -269,6 +269,23 @@ def test_tail_index_adds_zero_and_duplicates_add():
     assert np.array_equal(run_with(minus_zero), run_with(empty))
 
 
+@pytest.mark.parametrize("scale_mode", st.SCALE_MODES)
+def test_double_rounding_case(scale_mode):
+    rng = np.random.default_rng(14)
+    factory = bd.JobFactory(rng)
+    weights, token, exact = bd.double_rounding_case(scale_mode)
+    image = factory.make(4, 384, pk.PACK_2BIT, scale_mode, flags=jb.FLAG_IRQ | jb.FLAG_RESIDUALS,
+                         weights=weights, tokens=[token])
+    _, _, outcomes = run_images([image], factory)
+    outcome = outcomes[0]
+    assert outcome.quant[0].scale == 1 and outcome.quant[0].q[:103] == [127] * 100 + [6, 1, 3]
+    sums = [nm.fixed_value(int(v)) for v in (outcome.weights[0][0] @ np.asarray(outcome.quant[0].q))]
+    assert sums == exact
+    assert [int(v) for v in outputs(outcome)[0]] == [0x4700, 0xC700, 0x4780, 0xC780]
+    assert [nm.to_bf16(nm.num(v)) for v in exact] == [0x4701, 0xC701, 0x4781, 0xC781]
+    check_reference(outcome, image)
+
+
 # WORST-CASE ACCUMULATOR
 
 @pytest.mark.parametrize("scale_mode", st.SCALE_MODES)

@@ -288,6 +288,22 @@ async def test_r_group_cancellation(dut):
     assert seen == want, f"model outputs {[hex(v) for v in seen]}, exact sums give {[hex(v) for v in want]}"
 
 
+@cocotb.test()
+async def test_r_double_rounding(dut):
+    """Row sums 2^-9 past a BF16 tie: RNE_24 drops the 2^-9, then BF16 rounds the tie to even."""
+    tb = await start(dut, 142)
+    images = []
+    for scale_mode in st.SCALE_MODES:
+        weights, token, _ = bd.double_rounding_case(scale_mode)
+        images.append(tb.factory.make(4, 384, pk.PACK_2BIT, scale_mode, flags=RESIDUALS, weights=weights,
+                                      tokens=[token]))
+    outcomes = await tb.run_jobs(images)
+    expect_codes(outcomes, [0] * len(images))
+    for outcome in outcomes:
+        seen = [int(v) for v in outcome.blocks[0].outputs[0]]
+        assert seen == [0x4700, 0xC700, 0x4780, 0xC780], f"model outputs {[hex(v) for v in seen]}"
+
+
 # FLAGS CLEAR
 
 @cocotb.test()

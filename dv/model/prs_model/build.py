@@ -1,4 +1,5 @@
 from dataclasses import dataclass, field
+from fractions import Fraction
 
 import ml_dtypes
 import numpy as np
@@ -75,6 +76,42 @@ def make_residuals(rng, n, k, fill=0.5, tail=0.1, duplicate=0.1, special=0.2, va
     value = np.where(empty, 0, value)
     index = np.where(empty, rng.integers(0, 512, size=shape), index)
     return np.stack([index, value], axis=-1)
+
+
+def double_rounding_case(scale_mode):
+    """Four rows whose exact sums sit 2^-9 past a BF16 tie, and the token that makes them.
+
+    The token has absmax 127, so q = x and the activation scale is 1. Rows 0
+    and 1 sum to +-(2^15 + 2^7 + 2^-9) and rows 2 and 3 to +-(2^16 + 2^8 + 2^-9),
+    all of rows 2 and 3 inside scale group 0. RNE_24 drops the 2^-9 and BF16
+    then rounds the tie to even, so y is +-2^15 and +-2^16, one ulp below the
+    correctly rounded values. Returns (weights, token, exact sums).
+    """
+    k = 384
+    x = np.zeros(k, dtype=np.int64)
+    x[0:100] = 127
+    x[100], x[101], x[102] = 6, 1, 3
+    x[128:384] = 127
+    trits = np.zeros((4, k), dtype=np.int8)
+    trits[0, 0:100] = 1
+    trits[0, 128:287] = 1
+    trits[0, 102] = 1
+    trits[2, 0:70] = 1
+    trits[2, 100] = 1
+    trits[1], trits[3] = -trits[0], -trits[2]
+    entries = np.zeros((4, 1, st.RESIDUAL_ENTRIES, 2), dtype=np.int64)
+    entries[0, 0, 0] = (101, 0x01)
+    entries[1, 0, 0] = (101, 0x81)
+    entries[2, 0, :2] = [(0, 0x7E), (101, 0x01)]
+    entries[3, 0, :2] = [(0, 0xFE), (101, 0x81)]
+    shape = {st.SCALE_TENSOR: (1,), st.SCALE_ROW: (4,), st.SCALE_GROUP_MODE: (4, 3)}[scale_mode]
+    scales = np.full(shape, 0x3F80, dtype=np.uint16)
+    weights = st.WeightSet(4, k, pk.PACK_2BIT, scale_mode, trits, scales, None, entries)
+    token = np.asarray(x, dtype=np.float32).astype(ml_dtypes.bfloat16).view(np.uint16)
+    tie = Fraction(1, 512)
+    exact = [(1 << 15) + (1 << 7) + tie, -((1 << 15) + (1 << 7) + tie),
+             (1 << 16) + (1 << 8) + tie, -((1 << 16) + (1 << 8) + tie)]
+    return weights, token, exact
 
 
 def make_token(rng, k, kind="normal"):
