@@ -3,55 +3,131 @@ SHELL   := /bin/bash
 PYTHON  ?= python3
 BUILD_R ?= 0
 LANES   ?= 96
-BUILDS  ?= 0
-LANES_ALL ?= 96 24
+JOBS    ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
-RTL_F     := rtl/prs_top.f
-UNIT_TBS  := $(sort $(dir $(wildcard dv/unit/*/Makefile)))
-VLT_FLAGS := -Wall --top-module prs_top rtl/lint_waivers.vlt
+# Builds and widths checked by lint, elab and test. Build R joins every flow
+# once it elaborates, by setting BUILDS to "0 1".
+BUILDS    ?= 0
+LANES_ALL ?= 96 24
 
-.PHONY: all lint elab test test-model test-unit test-top test-top-l24 coverage synth model formal mutants pnr clean
+# Under a parent make -j the jobserver sets the parallelism, else JOBS does
+PARALLEL := $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(JOBS))
+
+RTL_F     := rtl/prs_top.f
+VLT_FLAGS := -Wall --quiet-stats --top-module prs_top rtl/lint_waivers.vlt
+CONFIGS   := $(foreach build,$(BUILDS),$(foreach lanes,$(LANES_ALL),r$(build)_l$(lanes)))
+build_of   = $(patsubst r%,%,$(word 1,$(subst _, ,$(1))))
+lanes_of   = $(patsubst l%,%,$(word 2,$(subst _, ,$(1))))
+
+# A unit's checker list joins when its RTL list is in the top
+CHECKER_LISTS   := $(shell $(PYTHON) dv/tb/flist.py checkers . $(RTL_F))
+CHECKER_SOURCES := $(shell cat $(CHECKER_LISTS))
+CHECKER_LEFT    := $(filter-out $(CHECKER_LISTS),$(wildcard dv/checkers/*.f))
+UNLISTED := $(filter-out $(shell cat $(wildcard dv/checkers/*.f)),$(wildcard dv/checkers/*.sv))
+ifneq ($(UNLISTED),)
+$(error checkers in no dv/checkers list: $(UNLISTED))
+endif
+
+UNITS := $(sort $(notdir $(patsubst %/Makefile,%,$(wildcard dv/unit/*/Makefile))))
+
+.PHONY: all lint elab test test-all test-model test-unit test-top test-top-l24 test-top-l24-full \
+  test-mutants coverage synth model formal mutants pnr clean
 
 all: lint elab test
 
 # LINT
+# The RTL is linted as shipped, then again with the bound checkers, so a
+# checker warning fails too.
+LINT_TARGETS := $(addprefix lint-,$(CONFIGS))
+.PHONY: $(LINT_TARGETS)
 lint:
-	@for build in $(BUILDS); do for lanes in $(LANES_ALL); do \
-	  echo "lint: BUILD_R=$$build LANES=$$lanes"; \
-	  verilator --lint-only $(VLT_FLAGS) -f $(RTL_F) -GBUILD_R=$$build -GLANES=$$lanes || exit 1; \
-	  slang --quiet -f $(RTL_F) --top prs_top -G BUILD_R=$$build -G LANES=$$lanes || exit 1; \
-	done; done
+	@$(if $(CHECKER_LEFT),echo "lint: $(CHECKER_LEFT) left out as the unit is not in $(RTL_F)")
+	@$(MAKE) --no-print-directory $(PARALLEL) -O $(LINT_TARGETS)
+
+$(LINT_TARGETS): lint-%:
+	@echo "lint: BUILD_R=$(call build_of,$*) LANES=$(call lanes_of,$*)"
+	@verilator --lint-only $(VLT_FLAGS) -f $(RTL_F) -GBUILD_R=$(call build_of,$*) -GLANES=$(call lanes_of,$*)
+	@verilator --lint-only $(VLT_FLAGS) -f $(RTL_F) $(CHECKER_SOURCES) \
+	  -GBUILD_R=$(call build_of,$*) -GLANES=$(call lanes_of,$*)
+	@slang --quiet -f $(RTL_F) --top prs_top -G BUILD_R=$(call build_of,$*) -G LANES=$(call lanes_of,$*)
+	@slang --quiet -f $(RTL_F) $(CHECKER_SOURCES) --top prs_top \
+	  -G BUILD_R=$(call build_of,$*) -G LANES=$(call lanes_of,$*)
 
 # ELABORATION CHECKS
+ELAB_TARGETS := $(addprefix elab-,$(CONFIGS))
+.PHONY: $(ELAB_TARGETS)
 elab:
-	@for build in $(BUILDS); do for lanes in $(LANES_ALL); do \
-	  echo "elab: BUILD_R=$$build LANES=$$lanes"; \
-	  BUILD_R=$$build LANES=$$lanes yosys -q -c syn/elab.tcl || exit 1; \
-	done; done
+	@$(MAKE) --no-print-directory $(PARALLEL) -O $(ELAB_TARGETS)
+
+$(ELAB_TARGETS): elab-%:
+	@echo "elab: BUILD_R=$(call build_of,$*) LANES=$(call lanes_of,$*)"
+	@BUILD_R=$(call build_of,$*) LANES=$(call lanes_of,$*) yosys -q -c syn/elab.tcl
 
 # TESTS
-test: test-model test-unit test-top test-top-l24
+# Every step shares one job pool, and -k lets the other steps finish after a
+# failure so that one run reports every failure. The whole-block models come
+# first, because their builds are the longest path.
+test:
+	@$(MAKE) --no-print-directory $(PARALLEL) -k -O test-all
+
+test-all: test-top test-top-l24 test-unit test-model test-mutants
 
 test-model:
 	cd dv && $(PYTHON) -m pytest -q model
 
-test-unit:
-	@for dir in $(UNIT_TBS); do \
-	  echo "test: $$dir"; \
-	  $(MAKE) -C $$dir || exit 1; \
-	done
+UNIT_TARGETS := $(addprefix unit-,$(UNITS))
+.PHONY: $(UNIT_TARGETS)
+test-unit: $(UNIT_TARGETS)
 
-test-top:
-	$(MAKE) -C dv/tb
-	$(PYTHON) dv/check_results.py dv/tb/results.xml
+$(UNIT_TARGETS): unit-%:
+	+@echo "test: dv/unit/$*" && $(MAKE) --no-print-directory -C dv/unit/$*
 
-# The 24-lane layout configuration runs a smoke subset on the same model and images.
+# Top-level suites. Each model is built once in build/tb/r<build>_l<lanes>,
+# then its tests run in parallel.
+TOP_BUILD := $(CURDIR)/build/tb
+
+# The 24-lane layout configuration runs a subset on the same model and images
 L24_TESTS := test_gemv_two_bit_2048 test_k_range test_n_range test_five_trit test_three_of_four \
-  test_scale_per_tensor test_scale_per_group test_batch test_mixed_packings_queued
-test-top-l24:
-	$(MAKE) -C dv/tb LANES=24 SIM_BUILD=sim_build_l24 TESTS="$(L24_TESTS)"
-	$(PYTHON) dv/check_results.py dv/tb/results.xml
+  test_scale_per_tensor test_scale_per_group test_batch test_mixed_packings_queued \
+  test_error_illegal_code test_error_weight_slverr test_error_abort_frees_scratchpad \
+  test_reset_mid_job test_reset_first_cycle_access test_target_packing_change
+
+# name, build, lanes, variable holding the test list (empty for every test)
+define top_suite
+.PHONY: $(1)
+$(1):
+	@rm -f $(TOP_BUILD)/$(1).xml
+	+-@$(MAKE) --no-print-directory -C dv/tb BUILD_R=$(2) LANES=$(3) SIM_BUILD=$(TOP_BUILD)/r$(2)_l$(3) \
+	  SUITE_RESULTS=$(TOP_BUILD)/$(1).xml $(if $(4),TESTS="$$($(4))")
+	@$(PYTHON) dv/check_results.py $(TOP_BUILD)/$(1).xml
+endef
+$(foreach build,$(BUILDS),$(eval $(call top_suite,top-r$(build)-l96,$(build),96,)))
+$(foreach build,$(BUILDS),$(eval $(call top_suite,top-r$(build)-l24,$(build),24,L24_TESTS)))
+$(foreach build,$(BUILDS),$(eval $(call top_suite,top-r$(build)-l24-full,$(build),24,)))
+
+test-top: $(foreach build,$(BUILDS),top-r$(build)-l96)
+test-top-l24: $(foreach build,$(BUILDS),top-r$(build)-l24)
+
+# Every test at 24 lanes, outside CI
+test-top-l24-full: $(foreach build,$(BUILDS),top-r$(build)-l24-full)
+
+# Planted test bugs of the units whose tests pass, each on its own copy. A row
+# runs only after its unit's testbench passed in the same run.
+MUTANT_UNITS ?= wf dec act lut dq
+MUTANT_WORK  := $(CURDIR)/build/mutants
+MUTANT_ROWS  := $(shell $(PYTHON) dv/mutants/run.py --list --unit-benches --units $(MUTANT_UNITS))
+MUTANT_IDS   := $(foreach row,$(MUTANT_ROWS),$(word 1,$(subst :, ,$(row))))
+
+define mutant_row
+.PHONY: mutant-$(1)
+mutant-$(1): unit-$(2)
+	+@$(PYTHON) dv/mutants/run.py --rows $(1) --jobs 1 --work $(MUTANT_WORK) > /dev/null || true
+endef
+$(foreach row,$(MUTANT_ROWS),$(eval $(call mutant_row,$(word 1,$(subst :, ,$(row))),$(word 2,$(subst :, ,$(row))))))
+
+test-mutants: $(addprefix mutant-,$(MUTANT_IDS))
+	$(PYTHON) dv/mutants/run.py --report --rows $(MUTANT_IDS) --work $(MUTANT_WORK)
 
 # LINE, BRANCH AND COVER-PROPERTY COVERAGE
 coverage:
@@ -71,9 +147,9 @@ formal:
 	  $(MAKE) -C $$dir || exit 1; \
 	done
 
-# PLANTED TEST BUGS
+# PLANTED TEST BUGS, EVERY ROW
 mutants:
-	$(PYTHON) dv/mutants/run.py
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
 
 clean:
 	rm -rf build dv/tb/sim_build dv/unit/*/sim_build

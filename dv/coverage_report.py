@@ -107,9 +107,8 @@ def run_top(failures):
         failures.append("dv/tb: the model was rebuilt during the run, so its data mixes two RTL versions")
 
     merged = subprocess.run(
-        [sys.executable, "merge_results.py", "--known", "known_issues.txt",
-         "--out", str(build / "results.xml"), "--tests", " ".join(tests)]
-        + [str(results / f"{test}.xml") for test in tests],
+        [sys.executable, "merge_results.py", "--known", "known_issues.txt", "--config", "BUILD_R=0", "LANES=96",
+         "--out", str(build / "results.xml"), "--tests", " ".join(tests), "--dir", str(results)],
         cwd=TOP_DIR, capture_output=True, text=True)
     print(merged.stdout, end="")
     if merged.returncode != 0:

@@ -10,8 +10,10 @@ module prs_seq_tiler_chk #(
     input wire [TC_W-1:0] tile_out
 );
 
+  /* verilator lint_off UNUSEDPARAM */  // shared constants, few used here
   `include "prs_defs.vh"
   `include "prs_cmd.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   // REFERENCE FIELDS
   // Plain division is fine here, because the checker is never synthesized.
@@ -28,13 +30,13 @@ module prs_seq_tiler_chk #(
   integer       gpb;
   integer       entries;
   always @(*) begin
-    groups       = (kw + 3) / 4;
-    scale_groups = (kw + 127) / 128;
+    groups       = (int'(kw) + 3) / 4;
+    scale_groups = (int'(kw) + 127) / 128;
     gpb          = (pack == PRS_PACK_2BIT) ? 64 : (pack == PRS_PACK_5T) ? 80 : 96;
     case (smode)
       PRS_SCALE_TENSOR: entries = job_first ? 1 : 0;
-      PRS_SCALE_ROW:    entries = rb_last ? rows : 0;
-      default:          entries = rows * scale_groups;
+      PRS_SCALE_ROW:    entries = rb_last ? int'(rows) : 0;
+      default:          entries = int'(rows) * scale_groups;
     endcase
   end
 
@@ -52,27 +54,27 @@ module prs_seq_tiler_chk #(
 
   a_groups :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      push |-> (tile_out[PRS_TC_GROUPS+:7] == groups) && (tile_out[PRS_TC_PACKED] == (groups <= 32)));
+      push |-> (int'(tile_out[PRS_TC_GROUPS+:7]) == groups) && (tile_out[PRS_TC_PACKED] == (groups <= 32)));
 
   a_lrows :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      push |-> (tile_out[PRS_TC_LROWS+:9] == ((groups <= 32) ? (rows + 2) / 3 : rows)));
+      push |-> (int'(tile_out[PRS_TC_LROWS+:9]) == ((groups <= 32) ? (int'(rows) + 2) / 3 : int'(rows))));
 
   a_weight_beats :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      push |-> (tile_out[PRS_TC_WT_BEATS+:9] == (rows * groups + gpb - 1) / gpb));
+      push |-> (int'(tile_out[PRS_TC_WT_BEATS+:9]) == (int'(rows) * groups + gpb - 1) / gpb));
 
   a_scale_beats :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      push |-> (tile_out[PRS_TC_MS_BEATS+:5] == (entries + 31) / 32));
+      push |-> (int'(tile_out[PRS_TC_MS_BEATS+:5]) == (entries + 31) / 32));
 
   a_offset_beats :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      push |-> ((tile_out[PRS_TC_MO_BEATS+:4] == 0) || (tile_out[PRS_TC_MO_BEATS+:4] == (entries + 63) / 64)));
+      push |-> ((tile_out[PRS_TC_MO_BEATS+:4] == 0) || (int'(tile_out[PRS_TC_MO_BEATS+:4]) == (entries + 63) / 64)));
 
   a_residual_beats :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      push |-> ((tile_out[PRS_TC_MR_BEATS+:6] == 0) || (tile_out[PRS_TC_MR_BEATS+:6] == (rows + 6) / 7)));
+      push |-> ((tile_out[PRS_TC_MR_BEATS+:6] == 0) || (int'(tile_out[PRS_TC_MR_BEATS+:6]) == (int'(rows) + 6) / 7)));
 
 endmodule
 

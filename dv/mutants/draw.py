@@ -2,7 +2,8 @@
 
 Rows already in the table stay. Each draw picks lines at random (shuf with a
 fixed random source) across the unit folders, half of them in control logic,
-and applies the first operator of OPERATORS that matches the line.
+and applies the first operator of OPERATORS that matches the line. A new row
+expects to be killed until a run shows otherwise.
 """
 
 import argparse
@@ -13,7 +14,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("mutants.tsv")
-FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "expect", "reason"]
 
 # Fixed operator list, tried in this order on a drawn line.
 OPERATORS = [
@@ -104,7 +105,8 @@ def main():
         for offset, (unit, path, line, kind, old, new) in enumerate(drawn):
             writer.writerow({"id": f"M{next_id + offset:02d}", "unit": unit, "file": path,
                              "line": line, "kind": kind, "old": old.strip(),
-                             "new": new.strip(), "test": tests.get(unit, "")})
+                             "new": new.strip(), "test": tests.get(unit, ""),
+                             "expect": "killed", "reason": ""})
     print(f"drew {len(drawn)} mutants into {TABLE.relative_to(ROOT)}")
 
 

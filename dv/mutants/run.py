@@ -1,16 +1,22 @@
-"""Applies each planted fault of mutants.tsv to a copy and runs its test.
+"""Applies the planted faults of mutants.tsv to copies and runs their tests.
 
-These faults are deliberate test bugs. A mutant is killed only when its test
-reports a failure. A build error removes nothing by itself and is reported,
-and a wall-clock time-out counts as a survivor.
+These faults are deliberate test bugs and never reach the product RTL. A
+mutant is killed only when its test reports a failure, a bound assertion
+stops the simulator, or the testbench's cycle watchdog fires. A build error,
+a wall-clock time-out or a missing line is no kill, and an outcome that
+differs from the row's expected outcome fails the run.
 """
 
 import argparse
 import concurrent.futures
 import csv
+import os
+import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -18,92 +24,197 @@ sys.path.insert(0, str(ROOT / "dv"))
 from check_results import read_cases  # noqa: E402
 
 TABLE = Path(__file__).with_name("mutants.tsv")
-WORK = ROOT / "build" / "mutants"
 COPY = ["rtl", "dv", "Makefile"]
+IGNORE = shutil.ignore_patterns("sim_build*", "__pycache__", "results*.xml", "*.pyc")
+FAILED = re.compile(r"cocotb\.regression\s+\S+ failed")
+EXPECTED = {"killed": "killed", "survives": "survived", "equivalent": "survived"}
 
 
-def failures(work):
-    # Unit makefiles leave results in different places (dv/unit/dec writes one
-    # file per build, dv/unit/lut writes under build/), so every results file of
-    # the copy is read. Per-test files under a sim_build folder are skipped,
-    # because the top-level suite merges them with its known-issues list.
-    cases, failed = 0, 0
-    for results in sorted(work.rglob("results*.xml")):
-        if any(part.startswith("sim_") for part in results.relative_to(work).parts):
-            continue
-        names, failures_here = read_cases(results)
-        cases += len(names)
-        failed += len(failures_here)
-    if not cases:
-        return None
-    return failed
+def read_table():
+    with TABLE.open() as handle:
+        rows = list(csv.DictReader((line for line in handle if not line.startswith("#")), delimiter="\t"))
+    for row in rows:
+        if row["expect"] not in EXPECTED:
+            raise SystemExit(f"{row['id']}: expected outcome '{row['expect']}' is not one of {sorted(EXPECTED)}")
+        if row["expect"] != "killed" and not row["reason"].strip():
+            raise SystemExit(f"{row['id']}: a row not expected to be killed needs a reason")
+    return rows
 
 
-def run(row, timeout):
-    work = WORK / row["id"]
+def locate(lines, row):
+    """Index of the row's line, or None when it is gone or ambiguous.
+
+    The recorded line is used when it still holds the old text. After edits
+    elsewhere in the file, the old text is accepted only where it occurs
+    exactly once in the file.
+    """
+    index = int(row["line"]) - 1
+    if 0 <= index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
+def copy_tree(work):
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
     for name in COPY:
         source = ROOT / name
         if source.is_dir():
-            shutil.copytree(source, work / name,
-                            ignore=shutil.ignore_patterns("sim_build*", "__pycache__", "results.xml"))
+            shutil.copytree(source, work / name, ignore=IGNORE)
         else:
             shutil.copy(source, work / name)
 
+
+def judge(work, log):
+    # Unit makefiles leave results in different places (dv/unit/dec writes one
+    # file per build, dv/unit/lut writes under build/), so every results file of
+    # the copy is read. Per-test files of the top-level suite are skipped,
+    # because its merged file carries the known-issues list.
+    cases = []
+    for results in sorted(work.rglob("results*.xml")):
+        if "results" in results.parent.name:
+            continue
+        cases += read_cases(results)
+    if any(state == "failed" for _, state in cases):
+        return "killed"
+    if "Assertion failed" in log or "Assertion failure" in log:
+        return "killed"
+    if not cases:
+        return "build error" if not list(work.rglob("Vtop")) else "no result"
+    return "survived"
+
+
+def run(row, work_root, timeout, top_gate, top_build_jobs):
+    work = work_root / row["id"]
+    copy_tree(work)
     path = work / row["file"]
     lines = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        return "line gone"
+    index = locate(lines, row)
+    if index is None:
+        return "line gone", ""
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
+    moved = "" if index + 1 == int(row["line"]) else f"found at line {index + 1}"
 
     test_dir, _, test_filter = row["test"].partition(":")
     command = ["make", "-C", test_dir]
-    if test_filter and test_dir == "dv/tb":
-        command.append(f"TESTS={test_filter}")
+    if test_dir == "dv/tb":
+        command.append(f"JOBS={top_build_jobs}")
+        if test_filter:
+            command.append(f"TESTS={test_filter}")
     elif test_filter:
         command.append(f"COCOTB_TEST_FILTER={test_filter}")
+    env = dict(os.environ, TMPDIR=os.environ.get("TMPDIR", "/tmp"))
+    gate = top_gate if test_dir == "dv/tb" else None
+    if gate:
+        gate.acquire()
     try:
-        done = subprocess.run(command, cwd=work, capture_output=True, text=True,
-                              timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return "survived (wall-clock time-out)"
-    (work / "log.txt").write_text(done.stdout + done.stderr)
-    failed = failures(work)
-    if failed is None:
-        return "build error"
-    if failed:
-        return "killed"
-    return "build error" if done.returncode else "survived"
+        log, stopped = watch(command, work, env, timeout)
+    finally:
+        if gate:
+            gate.release()
+    (work / "log.txt").write_text(log)
+    return stopped or judge(work, log), moved
+
+
+def watch(command, work, env, timeout):
+    """Runs the test and stops it at the first failure it reports.
+
+    A killed row needs one failing test only, so the rest of its testbench is
+    not run. Only a survivor runs every test.
+    """
+    process = subprocess.Popen(command, cwd=work, env=env, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    expired = threading.Event()
+
+    def expire():
+        expired.set()
+        stop(process)
+
+    timer = threading.Timer(timeout, expire)
+    timer.start()
+    lines, stopped = [], None
+    for line in process.stdout:
+        lines.append(line)
+        if not stopped and (FAILED.search(line) or "Assertion failed" in line):
+            stopped = "killed"
+            stop(process)
+    process.wait()
+    timer.cancel()
+    if expired.is_set() and not stopped:
+        stopped = "wall-clock time-out"
+    return "".join(lines), stopped
+
+
+def stop(process):
+    try:
+        os.killpg(process.pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--units", nargs="*", help="run only these units' rows")
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--units", nargs="*", help="only these units' rows")
+    parser.add_argument("--rows", nargs="*", help="only these rows")
+    parser.add_argument("--unit-benches", action="store_true",
+                        help="only rows whose test is a unit testbench")
+    parser.add_argument("--list", action="store_true", help="print id:unit of the selected rows and stop")
+    parser.add_argument("--report", action="store_true",
+                        help="compare the outcomes already recorded under --work with the table")
+    parser.add_argument("--work", default=str(ROOT / "build" / "mutants"))
+    parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--top-jobs", type=int, default=2, help="whole-block builds at a time")
+    parser.add_argument("--top-build-jobs", type=int, default=4, help="compile jobs of one whole-block build")
     args = parser.parse_args()
-    rows = list(csv.DictReader((line for line in TABLE.open() if not line.startswith("#")), delimiter="\t"))
+
+    rows = read_table()
     if args.units:
         rows = [row for row in rows if row["unit"] in args.units]
+    if args.rows:
+        rows = [row for row in rows if row["id"] in args.rows]
+    if args.unit_benches:
+        rows = [row for row in rows if row["test"].startswith("dv/unit/")]
+    if args.list:
+        print(" ".join(f"{row['id']}:{row['unit']}" for row in rows))
+        return 0
     if not rows:
         print("no mutant rows selected")
         return 1
-    def outcome(row):
-        return run(row, args.timeout) if row["test"] else "no catching test named"
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = list(pool.map(outcome, rows))
-    bad = 0
-    for row, result in zip(rows, outcomes):
-        print(f"{row['id']} {row['unit']:4} {row['kind']:8} {result}")
-        if result != "killed":
-            bad += 1
-    print(f"{len(rows) - bad} of {len(rows)} killed")
-    return 1 if bad else 0
+    work_root = Path(args.work).resolve()
+    if args.report:
+        outcomes = []
+        for row in rows:
+            record = work_root / row["id"] / "outcome"
+            outcomes.append(tuple(record.read_text().split("\t", 1)) if record.is_file() else ("not run", ""))
+    else:
+        top_gate = threading.Semaphore(args.top_jobs)
+
+        def outcome(row):
+            (work_root / row["id"] / "outcome").unlink(missing_ok=True)
+            if not row["test"]:
+                return "no catching test named", ""
+            result = run(row, work_root, args.timeout, top_gate, args.top_build_jobs)
+            (work_root / row["id"] / "outcome").write_text("\t".join(result))
+            return result
+
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            outcomes = list(pool.map(outcome, rows))
+
+    mismatches = 0
+    for row, (result, note) in zip(rows, outcomes):
+        expected = EXPECTED[row["expect"]]
+        verdict = "as expected" if result == expected else f"UNEXPECTED, table says {row['expect']}"
+        mismatches += result != expected
+        extra = f" ({note})" if note else ""
+        print(f"{row['id']} {row['unit']:4} {row['kind']:8} {result:20s} {verdict}{extra}")
+    killed = sum(result == "killed" for result, _ in outcomes)
+    print(f"mutants: {killed} of {len(rows)} killed, {mismatches} differ from the table")
+    return 1 if mismatches else 0
 
 
 if __name__ == "__main__":

@@ -3,48 +3,92 @@ REPO := $(abspath ../..)
 SIM ?= verilator
 TOPLEVEL_LANG = verilog
 COCOTB_TOPLEVEL = prs_top
-COCOTB_TEST_MODULES = test_top
 SIM_BUILD ?= sim_build
 
 BUILD_R ?= 0
 LANES ?= 96
 SEED ?= 7
 PRS_LONG ?= 0
+JOBS ?= $(shell nproc)
+TEST_TIMEOUT ?= 2400
+SUITE_RESULTS ?= results.xml
+
+# Under a parent make -j the jobserver sets the parallelism, else JOBS does
+PARALLEL := $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(JOBS))
+
+comma := ,
+empty :=
+space := $(empty) $(empty)
 
 # SOURCE_ROOT may name a copy of the tree, so a run is not rebuilt while files change
 SOURCE_ROOT ?= $(REPO)
 RTL_LISTS := $(SOURCE_ROOT)/rtl/prs_top.f
-CHECKER_LISTS := $(sort $(wildcard $(SOURCE_ROOT)/dv/checkers/*.f))
+CHECKER_LISTS := $(shell python3 flist.py checkers $(SOURCE_ROOT) $(RTL_LISTS))
 VERILOG_SOURCES := $(shell python3 flist.py sources $(SOURCE_ROOT) $(RTL_LISTS) $(CHECKER_LISTS))
 VERILOG_INCLUDE_DIRS := $(shell python3 flist.py incdirs $(SOURCE_ROOT) $(RTL_LISTS) $(CHECKER_LISTS))
 
+# make lint runs Verilator -Wall on the same RTL and checkers, so the
+# simulation build leaves lint and style warnings to it.
 COMPILE_ARGS += -GBUILD_R=$(BUILD_R) -GLANES=$(LANES)
 COMPILE_ARGS += --assert --x-assign unique --x-initial unique
-COMPILE_ARGS += -Wno-fatal -Wno-lint -Wno-style
-BUILD_ARGS += -j2
+COMPILE_ARGS += -Wno-lint -Wno-style
+# Smaller files and functions halve the C++ compile time of the whole block
+COMPILE_ARGS += --output-split 5000 --output-split-cfuncs 2000
+BUILD_ARGS += $(PARALLEL)
 COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 export PYTHONPATH := $(REPO)/dv/model:$(CURDIR):$(PYTHONPATH)
 export COCOTB_RANDOM_SEED ?= $(SEED)
 export PRS_LONG
 
-# A failed assertion stops the simulator, so each test runs alone and one
-# failure cannot hide the tests after it.
-TESTS := $(shell sed -n 's/^async def \(test_[a-z0-9_]*\)(dut).*/\1/p' test_top.py)
+# TEST MODULES
+# Every test_*.py here joins the suite. Modules named test_build_r* need a
+# build R model.
+MODULES := $(basename $(sort $(wildcard test_*.py)))
+ifeq ($(BUILD_R),0)
+MODULES := $(filter-out test_build_r%,$(MODULES))
+endif
+COCOTB_TEST_MODULES ?= $(subst $(space),$(comma),$(strip $(MODULES)))
+MODULES := $(subst $(comma),$(space),$(COCOTB_TEST_MODULES))
+
+tests_in = $(shell sed -n 's/^async def \(test_[a-z0-9_]*\)(dut).*/\1/p' $(1).py)
+$(foreach module,$(MODULES),$(eval TESTS_$(module) := $(call tests_in,$(module))))
+module_of = $(firstword $(foreach module,$(MODULES),$(if $(filter $(1),$(TESTS_$(module))),$(module))))
+
+TESTS := $(foreach module,$(MODULES),$(TESTS_$(module)))
 ifneq ($(PRS_LONG),1)
 TESTS := $(filter-out test_long_%,$(TESTS))
 endif
-RESULTS_DIR := $(SIM_BUILD)/results
+DUPLICATES := $(sort $(foreach test,$(TESTS),$(if $(filter-out 1,$(words $(filter $(test),$(TESTS)))),$(test))))
+ifneq ($(DUPLICATES),)
+$(error tests defined in more than one module: $(DUPLICATES))
+endif
 
-.PHONY: suite
+RESULTS_DIR := $(SIM_BUILD)/results
+RESULT_FILES := $(addprefix $(RESULTS_DIR)/,$(addsuffix .xml,$(TESTS)))
+
+# SUITE
+# The model is built once. A failed assertion stops the simulator, so each
+# test then runs in its own simulator process and one failure cannot hide the
+# tests after it.
+.DEFAULT_GOAL := suite
+.PHONY: suite model tests
 suite: $(SIM_BUILD)/Vtop
 	@rm -rf $(RESULTS_DIR) && mkdir -p $(RESULTS_DIR)
-	@for test in $(TESTS); do \
-	  $(MAKE) --no-print-directory COCOTB_TEST_FILTER="\.$$test\$$" \
-	    COCOTB_RESULTS_FILE=$(RESULTS_DIR)/$$test.xml $(RESULTS_DIR)/$$test.xml \
-	    > $(RESULTS_DIR)/$$test.log 2>&1 || true; \
-	done
-	python3 merge_results.py --known known_issues.txt --out results.xml --tests "$(TESTS)" \
-	  $(addprefix $(RESULTS_DIR)/,$(addsuffix .xml,$(TESTS)))
+	@echo "dv/tb: BUILD_R=$(BUILD_R) LANES=$(LANES), $(words $(TESTS)) tests"
+	@$(MAKE) --no-print-directory $(PARALLEL) tests
+	python3 merge_results.py --known known_issues.txt --config BUILD_R=$(BUILD_R) LANES=$(LANES) \
+	  --out $(SUITE_RESULTS) --tests "$(TESTS)" --dir $(RESULTS_DIR)
+
+model: $(SIM_BUILD)/Vtop
+
+tests: $(RESULT_FILES)
+
+# The simulator's exit status is kept for the merge, because an assertion or
+# the wall-clock limit leaves no results file.
+$(RESULTS_DIR)/%.xml:
+	@$(COCOTB_ENV) COCOTB_TEST_MODULES=$(call module_of,$*) COCOTB_TEST_FILTER='^$(call module_of,$*)\.$*$$' \
+	  COCOTB_RESULTS_FILE=$@ timeout -k 10 $(TEST_TIMEOUT) $(SIM_BUILD)/Vtop $(SIM_ARGS) $(EXTRA_ARGS) \
+	  $(COCOTB_PLUSARGS) > $(RESULTS_DIR)/$*.log 2>&1; echo $$? > $(RESULTS_DIR)/$*.rc
 
 include $(shell cocotb-config --makefiles)/Makefile.sim

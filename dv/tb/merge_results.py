@@ -1,77 +1,106 @@
 import argparse
+import os
 import sys
 import xml.etree.ElementTree as ET
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+from check_results import KNOWN_ISSUE, status  # noqa: E402
 
-def load_known_issues(path):
+CONDITIONS = ("BUILD_R", "LANES")
+
+
+def load_known_issues(path, config):
+    """Reasons of the listed tests that apply to this build and width.
+
+    A line is a test name, optional BUILD_R=<n> and LANES=<n> conditions, and
+    the reason. A line without conditions holds for every model.
+    """
     issues = {}
     with open(path) as handle:
         for line in handle:
             line = line.strip()
-            if line and not line.startswith("#"):
-                name, _, reason = line.partition(" ")
-                issues[name] = reason.strip()
+            if not line or line.startswith("#"):
+                continue
+            words = line.split()
+            name, rest = words[0], words[1:]
+            conditions = {}
+            while rest and rest[0].split("=")[0] in CONDITIONS and "=" in rest[0]:
+                key, _, value = rest.pop(0).partition("=")
+                conditions[key] = value
+            if not rest:
+                raise SystemExit(f"{path}: {name} is listed without a reason")
+            if all(config.get(key) == value for key, value in conditions.items()):
+                issues[name] = " ".join(rest)
     return issues
-
-
-def failed(case):
-    return case.find("failure") is not None or case.find("error") is not None
 
 
 def main():
     parser = argparse.ArgumentParser(description="Merge per-test results and apply the known-issues list.")
     parser.add_argument("--known", required=True)
+    parser.add_argument("--config", nargs="*", default=[], help="BUILD_R=<n> LANES=<n> of the model")
     parser.add_argument("--out", required=True)
     parser.add_argument("--tests", required=True, help="every test that was meant to run, space separated")
-    parser.add_argument("results", nargs="*")
+    parser.add_argument("--dir", required=True, help="folder of the per-test <test>.xml and <test>.rc files")
     args = parser.parse_args()
 
-    issues = load_known_issues(args.known)
+    config = dict(item.partition("=")[::2] for item in args.config)
+    issues = load_known_issues(args.known, config)
+    tests = args.tests.split()
     cases = {}
-    for path in args.results:
+    for name in tests:
         try:
-            root = ET.parse(path).getroot()
+            root = ET.parse(os.path.join(args.dir, f"{name}.xml")).getroot()
         except (OSError, ET.ParseError):
             continue
         for case in root.iter("testcase"):
-            cases.setdefault(case.get("name"), case)
+            if case.get("name") == name:
+                cases[name] = case
 
     suite = ET.Element("testsuite", name="prs_top")
-    counts = {"pass": 0, "known": 0, "fail": 0}
-    tests = args.tests.split()
+    counts = {"passed": 0, "known": 0, "failed": 0}
+    known = []
     for name in tests:
         case = cases.get(name)
-        out = ET.SubElement(suite, "testcase", name=name, classname="test_top")
+        out = ET.SubElement(suite, "testcase", name=name, classname="prs_top")
+        state = "failed"
         if case is None:
-            ET.SubElement(out, "failure", message="no result: the simulation did not record this test")
-            counts["fail"] += 1
-            status = "FAIL (no result)"
-        elif name in issues:
-            if failed(case):
-                ET.SubElement(out, "properties").append(
-                    ET.Element("property", name="known_issue", value=issues[name]))
-                counts["known"] += 1
-                status = "KNOWN ISSUE"
-            else:
-                ET.SubElement(out, "failure", message="listed as a known issue but passes")
-                counts["fail"] += 1
-                status = "FAIL (known issue now passes, take it off the list)"
-        elif failed(case):
-            detail = case.find("failure") if case.find("failure") is not None else case.find("error")
-            out.append(detail)
-            counts["fail"] += 1
-            status = "FAIL"
+            message = "no result, the simulation stopped before recording this test"
+            code = os.path.join(args.dir, f"{name}.rc")
+            if os.path.isfile(code):
+                with open(code) as handle:
+                    exit_status = handle.read().strip()
+                message += f" (simulator exit status {exit_status}"
+                message += ", wall-clock limit)" if exit_status in ("124", "137") else ")"
+            detail = ET.Element("failure", message=message)
         else:
-            counts["pass"] += 1
-            status = "PASS"
-        print(f"{name:40s} {status}")
+            state = status(case)
+            detail = case.find("failure") if case.find("failure") is not None else case.find("error")
+            if state == "skipped":
+                detail = ET.Element("failure", message="skipped by the testbench")
+                state = "failed"
+        if detail is not None:
+            out.append(detail)
+
+        if name in issues and state == "failed":
+            ET.SubElement(out, "properties").append(
+                ET.Element("property", name=KNOWN_ISSUE, value=issues[name]))
+            state, label = "known", "KNOWN ISSUE"
+            known.append(name)
+        elif name in issues:
+            label = "PASS (listed as a known issue, take it off the list)"
+        else:
+            label = "PASS" if state == "passed" else "FAIL"
+        counts[state] += 1
+        print(f"{name:44s} {label}")
 
     ET.ElementTree(suite).write(args.out)
-    print(f"{counts['pass']} passed, {counts['known']} known issues, {counts['fail']} failed")
+    print(f"{counts['passed']} passed, {counts['known']} known issues, {counts['failed']} failed")
+    for name in known:
+        print(f"  known issue {name}: {issues[name]}")
     for name, reason in issues.items():
         if name not in tests:
-            print(f"{name:40s} listed as a known issue but not run ({reason})")
-    return 1 if counts["fail"] else 0
+            print(f"  listed as a known issue but not run: {name}")
+    return 1 if counts["failed"] else 0
 
 
 if __name__ == "__main__":

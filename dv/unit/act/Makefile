@@ -11,7 +11,10 @@ SOURCE_LISTS = rtl/common/files.f rtl/act/files.f dv/checkers/common.f dv/checke
 VERILOG_SOURCES = $(addprefix $(REPO)/,$(shell cd $(REPO) && cat $(SOURCE_LISTS)))
 
 COMPILE_ARGS += -I$(REPO)/rtl/include --assert --x-assign unique --x-initial unique
-COMPILE_ARGS += -Wno-fatal -Wno-WIDTHEXPAND -Wno-SYNCASYNCNET -GBUILD_R=1
+# make lint runs Verilator -Wall on these files, so the simulation build leaves
+# lint and style warnings to it.
+COMPILE_ARGS += -Wno-lint -Wno-style -GBUILD_R=1
+BUILD_ARGS += $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(shell nproc))
 COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+7
 
 include $(shell cocotb-config --makefiles)/Makefile.sim

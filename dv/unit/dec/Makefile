@@ -14,6 +14,7 @@ VERILOG_SOURCES = $(addprefix $(REPO)/,$(shell cd $(REPO) && cat $(FILE_LISTS)))
 
 EXTRA_ARGS += --assert --x-assign unique --x-initial unique -GBUILD_R=$(BUILD_R)
 COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
+BUILD_ARGS += $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(shell nproc))
 
 export BUILD_R
 export SEED

@@ -12,9 +12,11 @@ VERILOG_SOURCES := $(REPO)/rtl/common/prs_fifo.v \
                    $(REPO)/dv/checkers/prs_fifo_chk.sv \
                    $(addprefix $(REPO)/,$(shell cat $(REPO)/dv/checkers/wf.f))
 
-# Checker arithmetic mixes widths freely, so width warnings are not fatal here.
+# make lint runs Verilator -Wall on these files, so the simulation build leaves
+# lint and style warnings to it.
 EXTRA_ARGS      += +incdir+$(REPO)/rtl/include --assert --x-assign unique --x-initial unique \
-                   -Wno-fatal -Wno-WIDTH -Wno-UNUSEDPARAM
+                   -Wno-lint -Wno-style
+BUILD_ARGS += $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(shell nproc))
 PLUSARGS        += +verilator+rand+reset+2 +verilator+seed+$(SEED)
 export RANDOM_SEED := $(SEED)
 
