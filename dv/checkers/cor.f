@@ -1,0 +1,1 @@
+dv/checkers/prs_cor_chk.sv

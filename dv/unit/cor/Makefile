@@ -1,0 +1,43 @@
+# Unit testbench of the correction unit (cocotb on Verilator).
+# Without LANES both array widths run, each in its own build.
+
+REPO := $(abspath ../../..)
+
+ifeq ($(LANES),)
+
+.PHONY: all sim
+all sim:
+	$(MAKE) LANES=96
+	$(MAKE) LANES=24
+
+else
+
+BUILD_DIR   ?= $(REPO)/build/cor/unit_l$(LANES)
+SIM         := verilator
+TOPLEVEL_LANG := verilog
+SIM_BUILD   := $(BUILD_DIR)/sim_build
+COCOTB_RESULTS_FILE := $(BUILD_DIR)/results.xml
+SEED        ?= 1
+
+rtl_files = $(addprefix $(REPO)/,$(shell cat $(REPO)/$(1)))
+
+VERILOG_SOURCES := $(call rtl_files,rtl/common/files.f) \
+                   $(call rtl_files,rtl/cor/files.f) \
+                   $(call rtl_files,dv/checkers/common.f) \
+                   $(call rtl_files,dv/checkers/cor.f)
+
+COCOTB_TOPLEVEL     := prs_cor
+COCOTB_TEST_MODULES := test_cor
+
+EXTRA_ARGS += +incdir+$(REPO)/rtl/include
+EXTRA_ARGS += -GLANES=$(LANES)
+EXTRA_ARGS += --assert --x-assign unique --x-initial unique
+EXTRA_ARGS += -Wno-fatal -Wno-lint -Wno-style
+BUILD_ARGS += -j4
+COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
+export COCOTB_RANDOM_SEED := $(SEED)
+export LANES
+
+include $(shell cocotb-config --makefiles)/Makefile.sim
+
+endif

@@ -1,0 +1,226 @@
+// Slice values of two passes, their chunk sums and four value reads per cycle.
+module prs_cor_slice (
+    input  wire            clk,
+    input  wire            rst_n,
+    input  wire            clear,
+    // chunks from the table builder
+    input  wire            qs_valid,
+    input  wire [     3:0] qs_chunk,
+    input  wire [   255:0] qs_data,
+    input  wire            qs_last,
+    // buffer state
+    output reg  [     1:0] full,           // slice complete and its sums registered
+    output reg             fill_buf,       // buffer taking chunks
+    input  wire            release_valid,
+    input  wire            release_buf,
+    // group sums of one buffer, 128 elements each
+    input  wire            sum_buf,
+    output wire [3*16-1:0] group_sums,
+    // value reads
+    input  wire            rd_buf,
+    input  wire [ 4*9-1:0] rd_index,
+    output wire [ 4*8-1:0] rd_values
+);
+
+  localparam integer CHUNKS = 12;
+  localparam integer CHUNK_W = 256;
+  localparam integer Q_W = 8;
+  localparam integer EIGHT_W = 11;  // sum of eight values
+  localparam integer CSUM_W = 14;  // sum of 32 values
+  localparam integer GSUM_W = 16;
+
+  genvar i;
+
+  // VALUES
+  // A chunk index of 12 or more matches no entry and is dropped.
+  reg [CHUNK_W-1:0] values0[0:CHUNKS-1];
+  reg [CHUNK_W-1:0] values1[0:CHUNKS-1];
+  reg [CHUNKS-1:0] present0;
+  reg [CHUNKS-1:0] present1;
+
+  wire take = qs_valid && (qs_chunk < CHUNKS[3:0]);
+
+  always @(posedge clk) begin
+    if (take && !fill_buf) begin
+      values0[qs_chunk] <= qs_data;
+    end
+    if (take && fill_buf) begin
+      values1[qs_chunk] <= qs_data;
+    end
+  end
+
+  // CHUNK SUMS
+  reg                  sum_valid_s1;
+  reg                  sum_valid_s2;
+  reg                  done_s3;
+  reg                  done_buf_s3;
+  reg                  sum_last_s1;
+  reg                  sum_last_s2;
+  reg                  sum_buf_s1;
+  reg                  sum_buf_s2;
+  reg  [          3:0] sum_chunk_s1;
+  reg  [          3:0] sum_chunk_s2;
+  reg  [  CHUNK_W-1:0] sum_data_s1;
+  reg  [4*EIGHT_W-1:0] eights_s2;
+  reg  [   CSUM_W-1:0] csum0        [0:CHUNKS-1];
+  reg  [   CSUM_W-1:0] csum1        [0:CHUNKS-1];
+
+  wire [4*EIGHT_W-1:0] eights_s1;
+
+  generate
+    for (i = 0; i < 4; i = i + 1) begin : g_eight
+      wire [EIGHT_W-1:0] part[0:7];
+      genvar b;
+      for (b = 0; b < 8; b = b + 1) begin : g_byte
+        assign part[b] = {
+          {(EIGHT_W - Q_W) {sum_data_s1[(8*i+b)*Q_W+Q_W-1]}}, sum_data_s1[(8*i+b)*Q_W+:Q_W]
+        };
+      end
+      assign eights_s1[i*EIGHT_W+:EIGHT_W] = ((part[0] + part[1]) + (part[2] + part[3])) +
+                                             ((part[4] + part[5]) + (part[6] + part[7]));
+    end
+  endgenerate
+
+  wire [CSUM_W-1:0] eight_wide[0:3];
+
+  generate
+    for (i = 0; i < 4; i = i + 1) begin : g_wide
+      assign eight_wide[i] = {
+        {(CSUM_W - EIGHT_W) {eights_s2[i*EIGHT_W+EIGHT_W-1]}}, eights_s2[i*EIGHT_W+:EIGHT_W]
+      };
+    end
+  endgenerate
+
+  wire [CSUM_W-1:0] chunk_sum_s2 = (eight_wide[0] + eight_wide[1]) +
+                                   (eight_wide[2] + eight_wide[3]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_valid_s1 <= 1'b0;
+      sum_valid_s2 <= 1'b0;
+      done_s3      <= 1'b0;
+      done_buf_s3  <= 1'b0;
+    end else if (clear) begin
+      sum_valid_s1 <= 1'b0;
+      sum_valid_s2 <= 1'b0;
+      done_s3      <= 1'b0;
+    end else begin
+      sum_valid_s1 <= take;
+      sum_valid_s2 <= sum_valid_s1;
+      done_s3      <= sum_valid_s2 && sum_last_s2;
+      done_buf_s3  <= sum_buf_s2;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take) begin
+      sum_data_s1  <= qs_data;
+      sum_chunk_s1 <= qs_chunk;
+      sum_buf_s1   <= fill_buf;
+      sum_last_s1  <= qs_last;
+    end
+    if (sum_valid_s1) begin
+      eights_s2    <= eights_s1;
+      sum_chunk_s2 <= sum_chunk_s1;
+      sum_buf_s2   <= sum_buf_s1;
+      sum_last_s2  <= sum_last_s1;
+    end
+    if (sum_valid_s2 && !sum_buf_s2) begin
+      csum0[sum_chunk_s2] <= chunk_sum_s2;
+    end
+    if (sum_valid_s2 && sum_buf_s2) begin
+      csum1[sum_chunk_s2] <= chunk_sum_s2;
+    end
+  end
+
+  // BUFFER STATE
+  // A buffer counts as full once its group sums include the last chunk, and
+  // chunks it never received read as zero in them.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      full     <= 2'b00;
+      fill_buf <= 1'b0;
+      present0 <= {CHUNKS{1'b0}};
+      present1 <= {CHUNKS{1'b0}};
+    end else if (clear) begin
+      full     <= 2'b00;
+      fill_buf <= 1'b0;
+      present0 <= {CHUNKS{1'b0}};
+      present1 <= {CHUNKS{1'b0}};
+    end else begin
+      if (take && qs_last) begin
+        fill_buf <= !fill_buf;
+      end
+      if (release_valid && !release_buf) begin
+        full[0]  <= 1'b0;
+        present0 <= {CHUNKS{1'b0}};
+      end else if (take && !fill_buf) begin
+        present0[qs_chunk] <= 1'b1;
+      end
+      if (release_valid && release_buf) begin
+        full[1]  <= 1'b0;
+        present1 <= {CHUNKS{1'b0}};
+      end else if (take && fill_buf) begin
+        present1[qs_chunk] <= 1'b1;
+      end
+      if (done_s3) begin
+        full[done_buf_s3] <= 1'b1;
+      end
+    end
+  end
+
+  // GROUP SUMS
+  // Both buffers keep their sums in registers, a cycle behind the chunk sums,
+  // so a pass starts without an adder tree in front of its operands.
+  reg  [3*GSUM_W-1:0] gsum0;
+  reg  [3*GSUM_W-1:0] gsum1;
+
+  wire [3*GSUM_W-1:0] gsum0_next;
+  wire [3*GSUM_W-1:0] gsum1_next;
+
+  generate
+    for (i = 0; i < 3; i = i + 1) begin : g_group
+      wire [CSUM_W-1:0] kept0[0:3];
+      wire [CSUM_W-1:0] kept1[0:3];
+      wire [GSUM_W-1:0] wide0[0:3];
+      wire [GSUM_W-1:0] wide1[0:3];
+      genvar c;
+      for (c = 0; c < 4; c = c + 1) begin : g_chunk
+        assign kept0[c] = present0[4*i+c] ? csum0[4*i+c] : {CSUM_W{1'b0}};
+        assign kept1[c] = present1[4*i+c] ? csum1[4*i+c] : {CSUM_W{1'b0}};
+        assign wide0[c] = {{(GSUM_W - CSUM_W) {kept0[c][CSUM_W-1]}}, kept0[c]};
+        assign wide1[c] = {{(GSUM_W - CSUM_W) {kept1[c][CSUM_W-1]}}, kept1[c]};
+      end
+      assign gsum0_next[i*GSUM_W+:GSUM_W] = (wide0[0] + wide0[1]) + (wide0[2] + wide0[3]);
+      assign gsum1_next[i*GSUM_W+:GSUM_W] = (wide1[0] + wide1[1]) + (wide1[2] + wide1[3]);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    gsum0 <= gsum0_next;
+    gsum1 <= gsum1_next;
+  end
+
+  assign group_sums = sum_buf ? gsum1 : gsum0;
+
+  // VALUE READS
+  // The buffer is chosen once for all four reads, then each read picks its
+  // chunk and byte. Indices past the slice read zero.
+  wire [CHUNK_W-1:0] slice_chunk[0:15];
+
+  generate
+    for (i = 0; i < 16; i = i + 1) begin : g_slice
+      if (i < CHUNKS) begin : g_real
+        assign slice_chunk[i] = rd_buf ? values1[i] : values0[i];
+      end else begin : g_pad
+        assign slice_chunk[i] = {CHUNK_W{1'b0}};
+      end
+    end
+    for (i = 0; i < 4; i = i + 1) begin : g_read
+      wire [8:0] index = rd_index[i*9+:9];
+      wire [CHUNK_W-1:0] chunk = slice_chunk[index[8:5]];
+      assign rd_values[i*Q_W+:Q_W] = chunk[{index[4:0], 3'b000}+:Q_W];
+    end
+  endgenerate
+
+endmodule
