@@ -33,7 +33,7 @@ EXTRA_ARGS += +incdir+$(REPO)/rtl/include
 EXTRA_ARGS += -GLANES=$(LANES)
 EXTRA_ARGS += --assert --x-assign unique --x-initial unique
 EXTRA_ARGS += -Wno-fatal -Wno-lint -Wno-style
-BUILD_ARGS += -j4
+BUILD_ARGS += $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(shell nproc))
 COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
 export COCOTB_RANDOM_SEED := $(SEED)
 export LANES
