@@ -13,9 +13,7 @@ from prs_model import build as bd
 from prs_model import job as jb
 from prs_model import reference as rf
 from prs_model import stream as st
-from wport import WeightPort
-
-CLOCK_NS = 2
+from wport import CLOCK_NS, RESP_DECERR, WeightPort, edge_number
 REG_CYCLES = 2000  # watchdog on one register access, reset included
 ADDR_W = 40
 BEAT = 64
@@ -26,28 +24,67 @@ REGISTERS = [jb.REG_ID, jb.REG_VERSION, jb.REG_BUILD, jb.REG_CTRL, jb.REG_STATUS
 
 
 class FaultInjector:
-    """Makes the data-port RAM answer SLVERR on chosen beat addresses."""
+    """Makes the data-port RAM answer SLVERR, or DECERR, on chosen beat addresses.
+
+    A read or write of a beat in faults answers SLVERR, and DECERR when the
+    beat is also in decerr. A write burst answers DECERR when any of its beats
+    did.
+    """
 
     def __init__(self, ram, faults):
         self.faults = faults
+        self.decerr = set()
         self.hits = []
         read_if, write_if = ram.read_if, ram.write_if
         plain_read, plain_write = read_if._read, write_if._write
+        plain_r_send, plain_b_send = read_if.r_channel.send, write_if.b_channel.send
+        plain_aw_recv = write_if.aw_channel.recv
+        self.read_decerr = False
+        self.write_decerr = collections.deque()
 
         async def read(address, length):
-            if address & ~(BEAT - 1) in self.faults.d_read:
+            beat = address & ~(BEAT - 1)
+            if beat in self.faults.d_read:
                 self.hits.append(("read", address))
+                self.read_decerr = beat in self.decerr
                 raise OSError("injected read error")
             return await plain_read(address, length)
 
         async def write(address, data):
-            if address & ~(BEAT - 1) in self.faults.write:
+            beat = address & ~(BEAT - 1)
+            if beat in self.faults.write:
                 self.hits.append(("write", address))
+                if beat in self.decerr and self.write_decerr:
+                    self.write_decerr[-1] = True
                 raise OSError("injected write error")
             return await plain_write(address, data)
 
+        # The RAM answers SLVERR for a raised error, so the response is changed on its way out.
+        async def r_send(response):
+            if self.read_decerr:
+                response.rresp = RESP_DECERR
+                self.read_decerr = False
+            await plain_r_send(response)
+
+        async def aw_recv():
+            request = await plain_aw_recv()
+            self.write_decerr.append(False)
+            return request
+
+        async def b_send(response):
+            if self.write_decerr and self.write_decerr.popleft():
+                response.bresp = RESP_DECERR
+            await plain_b_send(response)
+
         read_if._read = read
         write_if._write = write
+        read_if.r_channel.send = r_send
+        write_if.aw_channel.recv = aw_recv
+        write_if.b_channel.send = b_send
+
+    def reset(self):
+        self.read_decerr = False
+        self.write_decerr.clear()
 
 
 def pause_generator(rng, fraction):
@@ -63,6 +100,8 @@ class DataPortMonitor:
         self.violations = []
         self.writes = []
         self.reads = []
+        self.events = []  # (edge, "AR" or "AW", id, address, len)
+        self.error_responses = []  # (edge, "R" or "B", id, resp)
         self.task = cocotb.start_soon(self._run())
 
     def _check(self, kind, rid, address, length, size, burst):
@@ -84,10 +123,18 @@ class DataPortMonitor:
                 entry = (int(dut.m_axi_d_awid.value), int(dut.m_axi_d_awaddr.value), int(dut.m_axi_d_awlen.value))
                 self._check("AW", *entry, int(dut.m_axi_d_awsize.value), int(dut.m_axi_d_awburst.value))
                 self.writes.append(entry)
+                self.events.append((now_cycle(), "AW") + entry)
             if int(dut.m_axi_d_arvalid.value) and int(dut.m_axi_d_arready.value):
                 entry = (int(dut.m_axi_d_arid.value), int(dut.m_axi_d_araddr.value), int(dut.m_axi_d_arlen.value))
                 self._check("AR", *entry, int(dut.m_axi_d_arsize.value), int(dut.m_axi_d_arburst.value))
                 self.reads.append(entry)
+                self.events.append((now_cycle(), "AR") + entry)
+            if int(dut.m_axi_d_rvalid.value) and int(dut.m_axi_d_rready.value) and int(dut.m_axi_d_rresp.value):
+                self.error_responses.append((now_cycle(), "R", int(dut.m_axi_d_rid.value),
+                                             int(dut.m_axi_d_rresp.value)))
+            if int(dut.m_axi_d_bvalid.value) and int(dut.m_axi_d_bready.value) and int(dut.m_axi_d_bresp.value):
+                self.error_responses.append((now_cycle(), "B", int(dut.m_axi_d_bid.value),
+                                             int(dut.m_axi_d_bresp.value)))
 
 
 class ResponseDelay:
@@ -241,6 +288,7 @@ class Testbench:
         self.dut.rst_n.value = 1
         self.model.reset()
         self.wport.flush()
+        self.injector.reset()
         await RisingEdge(self.dut.clk)
 
     # MEMORY
@@ -255,6 +303,17 @@ class Testbench:
         self.factory.place(scratch, image)
         for base, block in scratch.blocks.items():
             self.poke(base, block)
+
+    def add_fault(self, kind, address, decerr=False):
+        """Make a beat answer an error: kind is d_read, w_read or write, as in the model's Faults."""
+        getattr(self.faults, kind).add(address)
+        if decerr:
+            (self.wport.decerr if kind == "w_read" else self.injector.decerr).add(address)
+
+    def clear_faults(self):
+        for kind in (self.faults.d_read, self.faults.w_read, self.faults.write, self.wport.decerr,
+                     self.injector.decerr):
+            kind.clear()
 
     # REGISTERS
 
@@ -355,15 +414,21 @@ class Testbench:
     def locate_write_errors(self, outcomes):
         """Take the burst address of an output write error from the port record.
 
-        Burst lengths are free, so the model knows only the faulted beat. The
-        expected location is the AWADDR of the one burst that covered it.
+        Burst lengths are free, so the model knows only the faulted beats. The
+        expected location is the AWADDR of the first burst that covered a
+        faulted beat of the failing row block, because write responses on one
+        ID return in order.
         """
         for outcome in outcomes:
             if outcome.code != jb.ERR_Y_WRITE:
                 continue
+            beats = {address & ~(BEAT - 1) for address, _ in
+                     jb.output_image(outcome.desc, self.config, outcome.failed_block)} & self.faults.write
             hits = [(rid, address, length) for rid, address, length in self.monitor.writes
-                    if any(address <= beat < address + BEAT * (length + 1) for beat in self.faults.write)]
-            assert len(hits) == 1, f"expected one output burst over the faulted beat, saw {len(hits)}"
+                    if rid == 1 and any(address <= beat < address + BEAT * (length + 1) for beat in beats)]
+            assert hits, "no output burst covered a faulted beat"
+            if len(beats) == 1:
+                assert len(hits) == 1, f"expected one output burst over the faulted beat, saw {len(hits)}"
             outcome.location = hits[0][1]
             if self.model.err_job == outcome.index:
                 self.model.err_loc = outcome.location
@@ -442,6 +507,10 @@ class Testbench:
             self.describe_mismatches(mismatches, outcomes)
         assert not mismatches, f"{len(mismatches)} memory bytes differ from the model, first at {mismatches[0][0]:#x}"
 
+        # settle the open bytes at the values seen, so a later check holds them fixed
+        for address in loose:
+            self.model_mem.write(address, self.mem.read(address, 1))
+
     def describe_mismatches(self, mismatches, outcomes):
         for address, seen, want in mismatches[:16]:
             where = "unknown region"
@@ -487,8 +556,7 @@ class Testbench:
 
 
 def now_cycle():
-    """Clock edges are at odd nanoseconds, so this numbers them 0, 1, 2 and so on."""
-    return int(get_sim_time("ns") // CLOCK_NS)
+    return edge_number()
 
 
 class LiteDriver:

@@ -363,6 +363,76 @@ async def test_ring_wrap(dut):
         await tb.clear_irq()
 
 
+K_ENDS = (128, 129, 383, 384, 385, 2000, 2048, 16448, 32768)
+
+
+async def k_ends(dut, seed, packing):
+    """Every K of K_ENDS queued together, N of 3 to 8, scale modes in turn."""
+    tb = await start(dut, seed)
+    images = [tb.factory.make(int(tb.rng.integers(3, 9)), k, packing, st.SCALE_MODES[i % 3])
+              for i, k in enumerate(K_ENDS)]
+    outcomes = await tb.run_jobs(images)
+    expect_codes(outcomes, [0] * len(images))
+
+
+@cocotb.test()
+async def test_k_ends_two_bit(dut):
+    """K at both ends of the range and on each side of a slice edge, two-bit packing."""
+    await k_ends(dut, 81, pk.PACK_2BIT)
+
+
+@cocotb.test()
+async def test_k_ends_five_trit(dut):
+    """K at both ends of the range and on each side of a slice edge, five-trit packing."""
+    await k_ends(dut, 82, pk.PACK_5TRIT)
+
+
+@cocotb.test()
+async def test_k_ends_three_of_four(dut):
+    """K at both ends of the range and on each side of a slice edge, three-of-four packing."""
+    await k_ends(dut, 83, pk.PACK_3OF4)
+
+
+@cocotb.test()
+async def test_n_one(dut):
+    """N = 1 at K = 128 in batch 1, 4 and 8 with every scale mode."""
+    tb = await start(dut, 84)
+    images = [tb.factory.make(1, 128, pk.PACKINGS[i % 3], scale_mode, batch=batch)
+              for i, (batch, scale_mode) in enumerate((b, s) for b in (1, 4, 8) for s in st.SCALE_MODES)]
+    outcomes = await tb.run_jobs(images)
+    expect_codes(outcomes, [0] * len(images))
+
+
+@cocotb.test()
+async def test_n_32768(dut):
+    """N = 32,768 at K = 128 and batch 1, per group and per tensor."""
+    tb = await start(dut, 85)
+    images = [tb.factory.make(32768, 128, pk.PACK_5TRIT, st.SCALE_GROUP_MODE),
+              tb.factory.make(32768, 128, pk.PACK_3OF4, st.SCALE_TENSOR)]
+    outcomes = await tb.run_jobs(images)
+    expect_codes(outcomes, [0, 0])
+
+
+@cocotb.test()
+async def test_n_65536(dut):
+    """N = 65,536 at K = 128, batch 1, per row."""
+    tb = await start(dut, 86)
+    outcomes = await tb.run_jobs([tb.factory.make(65536, 128, pk.PACK_2BIT, st.SCALE_ROW)])
+    expect_codes(outcomes, [0])
+
+
+@cocotb.test()
+async def test_long_n_batches(dut):
+    """N = 32,768 and 65,536 at K = 128 in batch 4 and 8. Runs with PRS_LONG=1."""
+    tb = await start(dut, 87)
+    shapes = [(32768, 4, st.SCALE_ROW), (32768, 8, st.SCALE_TENSOR), (65536, 4, st.SCALE_GROUP_MODE),
+              (65536, 8, st.SCALE_TENSOR)]
+    images = [tb.factory.make(n, 128, pk.PACKINGS[i % 3], scale_mode, batch=batch)
+              for i, (n, batch, scale_mode) in enumerate(shapes)]
+    outcomes = await tb.run_jobs(images)
+    expect_codes(outcomes, [0] * len(images))
+
+
 # PACKINGS, SCALES AND BATCH
 
 @cocotb.test()
@@ -409,6 +479,135 @@ async def test_batch(dut):
     ]
     outcomes = await tb.run_jobs(images)
     expect_codes(outcomes, [0, 0])
+
+
+@cocotb.test()
+async def test_scale_per_group_random(dut):
+    """Random per-group jobs in every packing and batch, weight scales from 2^-20 to 2^20."""
+    tb = await start(dut, 88)
+    images = []
+    for _ in range(6):
+        batch = int(tb.rng.integers(1, 9))
+        k = int(tb.rng.integers(128, 2500))
+        n = int(tb.rng.integers(1, max(2, 6000 // (batch * st.ceil_div(k, st.SLICE_K)))))
+        images.append(tb.factory.make(n, k, int(tb.rng.integers(0, 3)), st.SCALE_GROUP_MODE, batch=batch,
+                                      low_exp=-20, high_exp=20))
+    tb.log.info("jobs (N, K, batch): %s", [(i.desc.n, i.desc.k, i.desc.batch) for i in images])
+    outcomes = await tb.run_jobs(images)
+    expect_codes(outcomes, [0] * len(images))
+
+
+@cocotb.test()
+async def test_batch_limits(dut):
+    """B * K just over the scratchpad size rejected with code 0x05, each time followed by a job that fills it.
+
+    The jobs that fill the scratchpad are batch 8 at K = 8,192, batch 2 at
+    32,768 and batch 3 at 21,845. 65,537 is prime, so no legal BATCH and K
+    give B * K = 65,537, and the smallest products over 65,536 are used.
+    """
+    tb = await start(dut, 89)
+    fills = ((8, 8192, pk.PACK_2BIT, st.SCALE_ROW), (2, 32768, pk.PACK_5TRIT, st.SCALE_GROUP_MODE),
+             (3, 21845, pk.PACK_3OF4, st.SCALE_TENSOR))
+    overs = ((3, 21846), (6, 10923), (8, 8193))
+    for (batch, k, packing, scale_mode), (over_batch, over_k) in zip(fills, overs):
+        bad = tb.factory.make(3, 128)
+        bad.desc.batch, bad.desc.k = over_batch, over_k
+        bad.desc.x_stride = jb.round_up(2 * over_k, 64)
+        bad.desc.y_stride = 64
+        full = tb.factory.make(int(tb.rng.integers(3, 7)), k, packing, scale_mode, batch=batch)
+        outcomes = await tb.run_jobs([bad, full])
+        expect_codes(outcomes, [jb.ERR_BK])
+        assert outcomes[0].location == 0x08
+        outcomes = await resume_and_check(tb, [full])
+        expect_codes(outcomes, [0])
+        await tb.clear_irq()
+
+
+def idle_between_jobs(array, images):
+    """Cycles without a lane row between consecutive jobs, from the array entries."""
+    counts = [image.desc.batch * len(lane_rows(image)) for image in images]
+    assert len(array.entries) == sum(counts), \
+        f"{len(array.entries)} lane rows entered the array, the jobs have {sum(counts)} over all tokens"
+    gaps, end = [], 0
+    for count in counts[:-1]:
+        end += count
+        gaps.append(array.entries[end] - array.entries[end - 1] - 1)
+    return gaps
+
+
+@cocotb.test()
+async def test_batch_change_queued(dut):
+    """Batch 1, 8, 1, 8 and 1 queued together, so the batch changes both ways between jobs."""
+    tb = await start(dut, 90, w_stall=0.0, w_spread=0, w_shuffle=False)
+    array = ArrayMonitor(dut) if tb.config.lanes == 96 else None
+    batches = (1, 8, 1, 8, 1)
+    images = [tb.factory.make(256, 1000, pk.PACKINGS[i % 3], st.SCALE_ROW, batch=batch)
+              for i, batch in enumerate(batches)]
+    outcomes = await tb.run_jobs(images)
+    expect_codes(outcomes, [0] * len(images))
+    if array is not None and array.present:
+        gaps = idle_between_jobs(array, images)
+        for i, idle in enumerate(gaps):
+            tb.log.info("batch %d to %d: %d cycles without a lane row", batches[i], batches[i + 1], idle)
+        report = ", ".join(f"{batches[i]} to {batches[i + 1]}: {idle}" for i, idle in enumerate(gaps))
+        print(f"REPORT batch_change idle cycles between jobs ({report}), no requirement", flush=True)
+
+
+def second_pass_gap(tb, image):
+    """Edges of a job's last first-pass activation AR and of its first second-pass AR.
+
+    Every token is read twice, so the first AR that reads a beat again starts
+    the quantize pass.
+    """
+    d = image.desc
+    low, high = d.x_addr, d.x_addr + d.batch * d.x_stride
+    seen, previous = set(), None
+    for edge, kind, rid, address, length in tb.monitor.events:
+        if kind != "AR" or rid != 1 or not low <= address < high:
+            continue
+        beats = {address + 64 * i for i in range(length + 1)}
+        if beats & seen:
+            return previous, edge
+        seen |= beats
+        previous = edge
+    raise AssertionError(f"job {d.tag:#x}: no activation beat was read twice")
+
+
+def record_write_edge(tb, slot):
+    edges = [edge for edge, kind, rid, address, _ in tb.monitor.events if kind == "AW" and address == slot]
+    assert edges, f"no record write at {slot:#x}"
+    return edges[-1]
+
+
+@cocotb.test()
+async def test_scratchpad_wait(dut):
+    """A batch-4 job at K = 4,096 queued behind a batch-8 job at K = 8,192, so it waits for scratchpad space.
+
+    A first pair whose B * K fit together (batch 4 then batch 4) is the
+    control. The wait is the gap between the second job's absmax and quantize
+    reads on m_axi_d, which is reported and has no requirement.
+    """
+    tb = await start(dut, 91)
+    figures = {}
+    for name, first_batch in (("control", 4), ("wait", 8)):
+        first = tb.factory.make(64, 8192, pk.PACK_2BIT, st.SCALE_ROW, batch=first_batch)
+        second = tb.factory.make(64, 4096, pk.PACK_5TRIT, st.SCALE_ROW, batch=4)
+        slot = tb.model.slot_address(tb.model.head)
+        start_events = len(tb.monitor.events)
+        outcomes = await tb.run_jobs([first, second])
+        expect_codes(outcomes, [0, 0])
+        await tb.clear_irq()
+        absmax_end, quantize_start = second_pass_gap(tb, second)
+        first_done = record_write_edge(tb, slot)
+        second_start = next(edge for edge, kind, rid, address, _ in tb.monitor.events[start_events:]
+                            if kind == "AR" and rid == 1 and
+                            second.desc.x_addr <= address < second.desc.x_addr + 4 * second.desc.x_stride)
+        figures[name] = quantize_start - absmax_end
+        tb.log.info("%s: B * K %d + %d, second job reads from %d, absmax pass ends %d, quantize pass starts %d, "
+                    "first record written %d", name, first_batch * 8192, 4 * 4096, second_start, absmax_end,
+                    quantize_start, first_done)
+    print(f"REPORT scratchpad_wait {figures['wait']} cycles from the absmax reads to the quantize reads of "
+          f"the waiting job, {figures['control']} with room to spare, no requirement", flush=True)
 
 
 @cocotb.test()

@@ -2,19 +2,51 @@ import collections
 
 import cocotb
 from cocotb.triggers import RisingEdge
+from cocotb.utils import get_sim_time
 
+CLOCK_NS = 2
 BEAT = 64
 RESP_OKAY = 0
 RESP_SLVERR = 2
+RESP_DECERR = 3
+
+
+def edge_number():
+    """Clock edges are at odd nanoseconds, so this numbers them 0, 1, 2 and so on."""
+    return int(get_sim_time("ns") // CLOCK_NS)
 
 
 class Burst:
-    def __init__(self, rid, address, length, ready_at):
+    def __init__(self, rid, address, length, ready_at, number=0):
         self.rid = rid
         self.address = address
         self.length = length
         self.ready_at = ready_at
+        self.number = number
         self.sent = 0
+
+
+class Hold:
+    """Withholds R beats around one burst until enough bursts are in flight.
+
+    When the AR of the burst starting at address is accepted, that burst, every
+    later one and the last older bursts issued before it are held. Bursts
+    issued earlier still return as usual. Once in_flight bursts are outstanding
+    and no older burst of its ID is left, or after limit cycles, the hold ends
+    and the burst at address sends its first beat before any other beat.
+    """
+
+    def __init__(self, address, in_flight=16, older=0, limit=20000):
+        self.address = address
+        self.in_flight = in_flight
+        self.older = older
+        self.limit = limit
+        self.first = None       # number of the first held burst
+        self.target = None
+        self.started = None
+        self.released = None
+        self.expired = False
+        self.peak = 0           # most bursts outstanding while held
 
 
 class WeightPort:
@@ -41,6 +73,8 @@ class WeightPort:
         self.ar_gap = ar_gap
         self.stall_per_id = stall_per_id
         self.faults = set()
+        self.decerr = set()
+        self.hold = None
         self.queues = collections.defaultdict(collections.deque)
         self.cycle = 0
         self.current = None
@@ -51,6 +85,8 @@ class WeightPort:
         self.last_stalled = False
         self.last_starved = False
         self.error_beats = []
+        self.error_bursts = []
+        self.ar_edges = []
         self._idle()
         self.task = cocotb.start_soon(self._run())
 
@@ -110,6 +146,21 @@ class WeightPort:
     def _pick(self, withheld=()):
         ready = [rid for rid, q in self.queues.items()
                  if q and q[0].ready_at <= self.cycle and rid not in withheld]
+        hold = self.hold
+        if hold is not None and hold.first is not None:
+            if hold.released is None:
+                hold.peak = max(hold.peak, self.outstanding())
+                queue = self.queues[hold.target.rid]
+                leading = bool(queue) and queue[0] is hold.target
+                full = leading and self.outstanding() >= hold.in_flight
+                if full or self.cycle - hold.started > hold.limit:
+                    hold.released = self.cycle
+                    hold.expired = not full
+                else:
+                    ready = [rid for rid in ready if self.queues[rid][0].number < hold.first]
+            if hold.released is not None and hold.target.sent == 0:
+                # until the held burst has sent its first beat, only its own ID may send
+                ready = [rid for rid in ready if rid == hold.target.rid]
         if not ready:
             return None
         if self.shuffle:
@@ -133,8 +184,15 @@ class WeightPort:
                 length = int(dut.m_axi_w_arlen.value)
                 self._check_ar(address, length, int(dut.m_axi_w_arsize.value), int(dut.m_axi_w_arburst.value))
                 delay = self.latency + self.spread * rid
-                self.queues[rid].append(Burst(rid, address, length, self.cycle + delay))
+                burst = Burst(rid, address, length, self.cycle + delay, len(self.bursts))
+                self.queues[rid].append(burst)
                 self.bursts.append((rid, address, length, self.cycle))
+                self.ar_edges.append(edge_number())
+                hold = self.hold
+                if hold is not None and hold.first is None and address == hold.address:
+                    hold.first = burst.number - hold.older
+                    hold.target = burst
+                    hold.started = self.cycle
 
             rready = int(dut.m_axi_w_rready.value)
             if self.outstanding() and not rready:
@@ -176,9 +234,15 @@ class WeightPort:
                 continue
             burst = self.current
             address = burst.address + BEAT * burst.sent
-            resp = RESP_SLVERR if address in self.faults else RESP_OKAY
+            resp = RESP_OKAY
+            if address in self.decerr:
+                resp = RESP_DECERR
+            elif address in self.faults:
+                resp = RESP_SLVERR
             if resp != RESP_OKAY and (not self.error_beats or self.error_beats[-1][0] != address):
                 self.error_beats.append((address, self.outstanding()))
+                in_flight = [(b.number, b.address) for q in self.queues.values() for b in q]
+                self.error_bursts.append((address, burst.number, edge_number(), sorted(in_flight)))
             dut.m_axi_w_rid.value = burst.rid
             dut.m_axi_w_rdata.value = int.from_bytes(self.mem.read(address, BEAT), "little")
             dut.m_axi_w_rresp.value = resp
