@@ -7,6 +7,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/prs_top.v" -match "*prs_dec_of_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/prs_top.v" -match "*prs_dec_rs_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/prs_top.v" -match "*prs_act_tsum*"
 
+// Build D also leaves the table builder's slice values, which it ties to zero,
+// and the array's correction ready, which it ties high, without a reader.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/prs_top.v" -match "*prs_tbl_qs_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/prs_top.v" -match "*prs_lut_cv_ready*"
+
 // The AXI4-Lite protection inputs carry no meaning for these registers.
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*s_axil_*prot*"
 

@@ -1,7 +1,8 @@
 // Bound checker of the span accumulate stage.
 module prs_lut_acc_chk #(
-    parameter integer ACC_W  = 32,
-    parameter integer FRAC_W = 0
+    parameter integer ACC_W   = 32,
+    parameter integer FRAC_W  = 0,
+    parameter integer CORRECT = 0
 ) (
     input wire               clk,
     input wire               rst_n,
@@ -16,6 +17,7 @@ module prs_lut_acc_chk #(
 
   localparam integer ROW_SUM_W = 23;  // K = 32,768
   localparam integer THIRD_W = 15;
+  localparam integer FIXED_W = 26;  // build R sums stay below 2^25
 
   // ACCUMULATOR PORT
   a_port_exclusive :
@@ -27,7 +29,8 @@ module prs_lut_acc_chk #(
       (prs_lut_sp_valid && (prs_lut_sp_mask == 3'b000)) |-> prs_lut_sp_end);
 
   // PARTIAL SUM WIDTHS
-  // A value must be the sign extension of its stated width.
+  // A value must be the sign extension of its stated width. With corrections
+  // both kinds of span have the same bound.
   genvar position;
   generate
     for (position = 0; position < 3; position = position + 1) begin : g_position
@@ -37,10 +40,14 @@ module prs_lut_acc_chk #(
       wire fits_row = (top_row == 0) || (top_row == ({ACC_W{1'b1}} >> (FRAC_W + ROW_SUM_W - 1)));
       wire fits_third = (top_third == 0)
           || (top_third == ({ACC_W{1'b1}} >> (FRAC_W + THIRD_W - 1)));
+      wire [ACC_W-1:0] top_fixed = value >> (FRAC_W + FIXED_W - 1);
+      wire fits_fixed = (top_fixed == 0)
+          || (top_fixed == ({ACC_W{1'b1}} >> (FRAC_W + FIXED_W - 1)));
 
       a_value_width :
       assert property (@(posedge clk) disable iff (!rst_n)
-          (prs_lut_sp_valid && prs_lut_sp_mask[position]) |-> ($past(
+          (prs_lut_sp_valid && prs_lut_sp_mask[position]) |->
+          ((CORRECT != 0) ? fits_fixed : $past(
           group_s8
       ) ? fits_third : fits_row));
     end
@@ -49,8 +56,9 @@ module prs_lut_acc_chk #(
 endmodule
 
 bind prs_lut_acc prs_lut_acc_chk #(
-    .ACC_W (ACC_W),
-    .FRAC_W(FRAC_W)
+    .ACC_W  (ACC_W),
+    .FRAC_W (FRAC_W),
+    .CORRECT(CORRECT)
 ) u_prs_lut_acc_chk (
     .clk             (clk),
     .rst_n           (rst_n),

@@ -3,7 +3,8 @@ module prs_lut_ctrl_chk #(
     parameter integer CREDITS  = 16,
     parameter integer QUARTERS = 1,
     parameter integer ROW_W    = 8,
-    parameter integer CNT_W    = 9
+    parameter integer CNT_W    = 9,
+    parameter integer CORRECT  = 0
 ) (
     input wire             clk,
     input wire             rst_n,
@@ -32,7 +33,11 @@ module prs_lut_ctrl_chk #(
     input wire [      1:0] tables_ready,
     input wire             enter,
     input wire             take_table,
-    input wire             take_credit
+    input wire             take_credit,
+    input wire             last_row,
+    input wire [CNT_W-1:0] cmd_lrows,
+    input wire             prs_lut_cv_ok,
+    input wire             prs_lut_cv_take
 );
 
   localparam [4:0] CREDIT_MAX = CREDITS[4:0];
@@ -75,8 +80,13 @@ module prs_lut_ctrl_chk #(
   // QUARTERS
   // Bundles leave only in the last quarter pass of a token, so dequantize
   // sees the same bundles at every LANES value.
-  a_quarter_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) read_quarter <= LAST_QUARTER);
+  // With four quarters every value of the counter is legal.
+  generate
+    if (QUARTERS < 4) begin : g_quarter_bound
+      a_quarter_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) read_quarter <= LAST_QUARTER);
+    end
+  endgenerate
 
   a_emit_last_quarter :
   assert property (@(posedge clk) disable iff (!rst_n) take_credit |-> read_quarter == LAST_QUARTER);
@@ -115,6 +125,43 @@ module prs_lut_ctrl_chk #(
   a_trel_one_per_pass :
   assert property (@(posedge clk) disable iff (!rst_n) prs_lut_trel |-> (banks_held != 0));
 
+  // CORRECTION ENTRIES
+  // In build R each lane row of the last quarter takes exactly one entry, and
+  // no other lane row takes any.
+  wire consuming = (CORRECT != 0) && (read_quarter == LAST_QUARTER);
+  reg [CNT_W-1:0] pass_takes;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_takes <= '0;
+    end else if (prs_seq_flush) begin
+      pass_takes <= '0;
+    end else if (enter && last_row) begin
+      pass_takes <= '0;
+    end else if (prs_lut_cv_take) begin
+      pass_takes <= pass_takes + 1'b1;
+    end
+  end
+
+  a_cv_take_at_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) prs_lut_cv_take |-> enter && consuming);
+
+  a_cv_take_available :
+  assert property (@(posedge clk) disable iff (!rst_n) prs_lut_cv_take |-> prs_lut_cv_ok);
+
+  a_cv_one_per_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (enter && last_row) |->
+          (pass_takes + {{(CNT_W - 1) {1'b0}}, prs_lut_cv_take}) == (consuming ? cmd_lrows : '0));
+
+  generate
+    if (CORRECT != 0) begin : g_cv_cover
+      c_cv_row_waits :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          consuming && half_loaded[read_half] && !prs_lut_cv_ok);
+    end
+  endgenerate
+
   // STREAM HANDSHAKES
   a_tc_ready_reset :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
@@ -130,7 +177,8 @@ endmodule
 bind prs_lut_ctrl prs_lut_ctrl_chk #(
     .CREDITS (CREDITS),
     .QUARTERS(QUARTERS),
-    .ROW_W   (ROW_W)
+    .ROW_W   (ROW_W),
+    .CORRECT (CORRECT)
 ) u_prs_lut_ctrl_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -159,5 +207,9 @@ bind prs_lut_ctrl prs_lut_ctrl_chk #(
     .tables_ready        (tables_ready),
     .enter               (enter),
     .take_table          (take_table),
-    .take_credit         (take_credit)
+    .take_credit         (take_credit),
+    .last_row            (last_row),
+    .cmd_lrows           (cmd_lrows),
+    .prs_lut_cv_ok       (prs_lut_cv_ok),
+    .prs_lut_cv_take     (prs_lut_cv_take)
 );

@@ -25,7 +25,7 @@ module prs_lut_fresh_chk #(
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       assign write_bits[lane] = prs_tbl_tw_valid && ((prs_tbl_tw_lane == lane) ||
-          ((LANES == 96) && prs_tbl_tw_rep && (prs_tbl_tw_lane == (lane % THIRD))));
+          ((LANES == 96) && prs_tbl_tw_rep && (prs_tbl_tw_lane == 7'(lane % THIRD))));
     end
   endgenerate
 

@@ -1,5 +1,6 @@
 // Bound checker of the table builder.
 module prs_tbl_chk #(
+    parameter integer BUILD_R  = 0,
     parameter integer LANES    = 96,
     parameter integer JI_W     = 309,
     parameter integer TC_W     = 102,
@@ -30,6 +31,9 @@ module prs_tbl_chk #(
     input wire [DATA_W-1:0] prs_tbl_tw_data,
     input wire              prs_tbl_tdone,
     input wire              prs_lut_trel,
+    input wire              prs_tbl_qs_valid,
+    input wire [       3:0] prs_tbl_qs_chunk,
+    input wire              prs_tbl_qs_last,
     // internal state
     input wire [       1:0] prs_tbl_credits,
     input wire              prs_tbl_issue_s0,
@@ -143,9 +147,12 @@ module prs_tbl_chk #(
           (prs_tbl_tw_lane == (prs_tbl_tw_rep ? LAST_LANE_PACKED : LAST_LANE_UNPACKED)));
 
   // A quarter table holds one group per lane, so it is never replicated.
-  a_quarter_no_rep :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (QUARTERED && prs_tbl_tw_valid) |-> !prs_tbl_tw_rep);
+  generate
+    if (QUARTERED) begin : g_quarter_rep
+      a_quarter_no_rep :
+      assert property (@(posedge clk) disable iff (!rst_n) prs_tbl_tw_valid |-> !prs_tbl_tw_rep);
+    end
+  endgenerate
 
   a_tdone_with_write :
   assert property (@(posedge clk) disable iff (!rst_n) prs_tbl_tdone |-> prs_tbl_tw_valid);
@@ -172,6 +179,65 @@ module prs_tbl_chk #(
   a_chunk_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
       prs_tbl_valid_s3 |-> prs_tbl_left_s4 <= 4'd1);
+
+  // SLICE VALUES
+  // The chunks of one tile and token end with exactly one last, which comes
+  // before the tdone of the token's last quarter table, and together they
+  // hold the whole slice: chunks 0 to 3 of a packed tile, 0 to 11 otherwise.
+  localparam integer QUARTERS = 96 / LANES;
+  logic [11:0] chunks_seen;
+  logic [ 1:0] tdone_quarter;
+  logic        last_open;
+
+  wire  [11:0] chunk_bit = 12'b1 << prs_tbl_qs_chunk;
+  wire  [11:0] chunks_now = chunks_seen | (prs_tbl_qs_valid ? chunk_bit : 12'd0);
+  wire         token_tdone = prs_tbl_tdone && (tdone_quarter == 2'(QUARTERS - 1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chunks_seen   <= '0;
+      tdone_quarter <= '0;
+      last_open     <= 1'b0;
+    end else if (prs_seq_flush) begin
+      chunks_seen   <= '0;
+      tdone_quarter <= '0;
+      last_open     <= 1'b0;
+    end else begin
+      chunks_seen <= prs_tbl_qs_last ? 12'd0 : chunks_now;
+      if (prs_tbl_tdone) begin
+        tdone_quarter <= token_tdone ? 2'd0 : tdone_quarter + 2'd1;
+      end
+      if (prs_tbl_qs_last) begin
+        last_open <= 1'b1;
+      end else if (token_tdone) begin
+        last_open <= 1'b0;
+      end
+    end
+  end
+
+  generate
+    if (BUILD_R == 0) begin : g_qs_idle
+      a_qs_build_r_only :
+      assert property (@(posedge clk) disable iff (!rst_n) !prs_tbl_qs_valid);
+    end else begin : g_qs_tdone
+      a_qs_last_before_tdone :
+      assert property (@(posedge clk) disable iff (!rst_n) token_tdone |-> last_open);
+    end
+  endgenerate
+
+  a_qs_chunk_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prs_tbl_qs_valid |-> prs_tbl_qs_chunk < 4'd12);
+
+  a_qs_last_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) prs_tbl_qs_last |-> prs_tbl_qs_valid);
+
+  a_qs_last_once :
+  assert property (@(posedge clk) disable iff (!rst_n) prs_tbl_qs_last |-> !last_open);
+
+  a_qs_whole_slice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prs_tbl_qs_last |-> (chunks_now == 12'h00F) || (chunks_now == 12'hFFF));
 
   // FREE
   a_free_with_last_write :
@@ -221,9 +287,18 @@ module prs_tbl_chk #(
   c_free :
   cover property (@(posedge clk) disable iff (!rst_n) prs_tbl_free_valid);
 
+  generate
+    if (BUILD_R != 0) begin : g_qs_cover
+      c_qs_packed_slice :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          prs_tbl_qs_last && (chunks_now == 12'h00F));
+    end
+  endgenerate
+
 endmodule
 
 bind prs_tbl prs_tbl_chk #(
+    .BUILD_R (BUILD_R),
     .LANES   (LANES),
     .JI_W    (PRS_JI_W),
     .TC_W    (PRS_TC_W),
@@ -252,6 +327,9 @@ bind prs_tbl prs_tbl_chk #(
     .prs_tbl_tw_data     (prs_tbl_tw_data),
     .prs_tbl_tdone       (prs_tbl_tdone),
     .prs_lut_trel        (prs_lut_trel),
+    .prs_tbl_qs_valid    (prs_tbl_qs_valid),
+    .prs_tbl_qs_chunk    (prs_tbl_qs_chunk),
+    .prs_tbl_qs_last     (prs_tbl_qs_last),
     .prs_tbl_credits     (prs_tbl_credits),
     .prs_tbl_issue_s0    (prs_tbl_issue_s0),
     .prs_tbl_take_s0     (prs_tbl_take_s0),

@@ -26,6 +26,9 @@ module prs_lut #(
     prs_lut_sp_token,
     prs_lut_sp_end,
     prs_dq_credit,
+    prs_cor_cv_valid,
+    prs_lut_cv_ready,
+    prs_cor_cv_data,
     prs_seq_flush
 );
 
@@ -77,6 +80,10 @@ module prs_lut #(
   output wire prs_lut_sp_end;
   input wire prs_dq_credit;
 
+  input wire prs_cor_cv_valid;
+  output wire prs_lut_cv_ready;
+  input wire [3*ACC_W-1:0] prs_cor_cv_data;
+
   input wire prs_seq_flush;
 
   // LAYOUT CHECK
@@ -85,6 +92,39 @@ module prs_lut #(
   generate
     if ((LANES != PRS_SLICE_GROUPS) && (LANES * 4 != PRS_SLICE_GROUPS)) begin : g_lanes_check
       prs_lut_lanes_unsupported u_lanes_check ();
+    end
+  endgenerate
+
+  // CORRECTION ENTRIES
+  // Build D has no correction unit, so every lane row may enter without one.
+  localparam integer CORRECT = (BUILD_R != 0) ? 1 : 0;
+  wire               prs_lut_cv_ok;
+  wire               prs_lut_cv_take;
+  wire [3*ACC_W-1:0] prs_lut_cv_s5;
+
+  generate
+    if (CORRECT != 0) begin : g_cv
+      prs_lut_cv #(
+          .ENTRY_W(3 * ACC_W)
+      ) u_cv (
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .prs_seq_flush   (prs_seq_flush),
+          .prs_cor_cv_valid(prs_cor_cv_valid),
+          .prs_lut_cv_ready(prs_lut_cv_ready),
+          .prs_cor_cv_data (prs_cor_cv_data),
+          .prs_lut_cv_ok   (prs_lut_cv_ok),
+          .prs_lut_cv_take (prs_lut_cv_take),
+          .prs_lut_cv_s5   (prs_lut_cv_s5)
+      );
+    end else begin : g_no_cv
+      assign prs_lut_cv_ready = 1'b1;
+      assign prs_lut_cv_ok    = 1'b1;
+      assign prs_lut_cv_s5    = {(3 * ACC_W) {1'b0}};
+
+      /* verilator lint_off UNUSEDSIGNAL */  // no correction unit in build D
+      wire unused_cv = |{prs_cor_cv_valid, prs_cor_cv_data, prs_lut_cv_take};
+      /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate
 
@@ -126,7 +166,8 @@ module prs_lut #(
       .QUARTERS  (QUARTERS),
       .CREDITS   (PRS_DQ_CREDITS),
       .ROW_W     (ROW_W),
-      .ACC_ADDR_W(ACC_ADDR_W)
+      .ACC_ADDR_W(ACC_ADDR_W),
+      .CORRECT   (CORRECT)
   ) u_ctrl (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -150,6 +191,8 @@ module prs_lut #(
       .prs_lut_trel        (prs_lut_trel),
       .prs_lut_bank_s3     (prs_lut_bank_s3),
       .prs_dq_credit       (prs_dq_credit),
+      .prs_lut_cv_ok       (prs_lut_cv_ok),
+      .prs_lut_cv_take     (prs_lut_cv_take),
       .prs_lut_valid_s5    (prs_lut_valid_s5),
       .prs_lut_emit_s5     (prs_lut_emit_s5),
       .prs_lut_end_s5      (prs_lut_end_s5),
@@ -275,7 +318,8 @@ module prs_lut #(
       .FRAC_W    (FRAC_W),
       .THIRD_W   (PRS_THIRD_SUM_W),
       .ROW_W     (ROW_W),
-      .ACC_ADDR_W(ACC_ADDR_W)
+      .ACC_ADDR_W(ACC_ADDR_W),
+      .CORRECT   (CORRECT)
   ) u_acc (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -301,6 +345,7 @@ module prs_lut #(
       .prs_lut_addr_a_s5  (prs_lut_addr_a_s5),
       .prs_lut_addr_b_s5  (prs_lut_addr_b_s5),
       .prs_lut_third_s6   (prs_lut_third_s6),
+      .prs_lut_cv_s5      (prs_lut_cv_s5),
       .prs_lut_sp_valid   (prs_lut_sp_valid),
       .prs_lut_sp_mask    (prs_lut_sp_mask),
       .prs_lut_sp_value   (prs_lut_sp_value),

@@ -5,7 +5,8 @@ module prs_lut_acc #(
     parameter integer FRAC_W     = 0,   // fraction bits of the accumulators
     parameter integer THIRD_W    = 15,
     parameter integer ROW_W      = 8,
-    parameter integer ACC_ADDR_W = 8
+    parameter integer ACC_ADDR_W = 8,
+    parameter integer CORRECT    = 0    // build R: add correction entries
 ) (
     input  wire                  clk,
     input  wire                  rst_n,
@@ -33,6 +34,8 @@ module prs_lut_acc #(
     input  wire [ACC_ADDR_W-1:0] prs_lut_addr_b_s5,
     // segment sums at s6, one per lane third of the lanes in use
     input  wire [ 3*THIRD_W-1:0] prs_lut_third_s6,
+    // correction entries of the lane row at s5 (build R)
+    input  wire [   3*ACC_W-1:0] prs_lut_cv_s5,
     // spans
     output reg                   prs_lut_sp_valid,
     output reg  [           2:0] prs_lut_sp_mask,
@@ -45,7 +48,10 @@ module prs_lut_acc #(
   localparam integer ROWS_PER_WORD = 8;
   localparam integer WORD_W = ROWS_PER_WORD * ACC_W;
   localparam integer SLICE_W = THIRD_W + 2;  // three thirds of one row
+  localparam integer PART_W = (CORRECT != 0) ? ACC_W : SLICE_W;  // fixed point in build R
   localparam QUARTERED = (QUARTERS > 1);
+  localparam integer RAM_COLUMN_W = 256;  // macro width
+  localparam integer RAM_W = ((WORD_W + RAM_COLUMN_W - 1) / RAM_COLUMN_W) * RAM_COLUMN_W;
 
   // S6 CONTROL
   reg                  valid_s6;
@@ -122,18 +128,43 @@ module prs_lut_acc #(
   wire [WORD_W-1:0] ram_wdata = write_a_valid_s9 ? write_a_data_s9 : write_b_data_s10;
   wire [WORD_W-1:0] ram_rdata;
 
-  prs_ram_sp #(
-      .DEPTH (256),
-      .WIDTH (WORD_W),
-      .ADDR_W(ACC_ADDR_W)
-  ) u_ram (
-      .clk  (clk),
-      .ce   (ram_we || read_now),
-      .we   (ram_we),
-      .addr (ram_addr),
-      .wdata(ram_wdata),
-      .rdata(ram_rdata)
-  );
+  // A build R word of 320 bits is padded to whole macro columns, because a
+  // RAM of this size cannot be built from flops.
+  generate
+    if (RAM_W == WORD_W) begin : g_ram
+      prs_ram_sp #(
+          .DEPTH (256),
+          .WIDTH (WORD_W),
+          .ADDR_W(ACC_ADDR_W)
+      ) u_ram (
+          .clk  (clk),
+          .ce   (ram_we || read_now),
+          .we   (ram_we),
+          .addr (ram_addr),
+          .wdata(ram_wdata),
+          .rdata(ram_rdata)
+      );
+    end else begin : g_ram_padded
+      /* verilator lint_off UNUSEDSIGNAL */  // padding columns
+      wire [RAM_W-1:0] rdata_padded;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      prs_ram_sp #(
+          .DEPTH (256),
+          .WIDTH (RAM_W),
+          .ADDR_W(ACC_ADDR_W)
+      ) u_ram (
+          .clk  (clk),
+          .ce   (ram_we || read_now),
+          .we   (ram_we),
+          .addr (ram_addr),
+          .wdata({{(RAM_W - WORD_W) {1'b0}}, ram_wdata}),
+          .rdata(rdata_padded)
+      );
+
+      assign ram_rdata = rdata_padded[WORD_W-1:0];
+    end
+  endgenerate
 
   // LANE THIRDS
   // With quarters, lanes 24q to 24q + 23 are in use, in three segments of
@@ -163,9 +194,50 @@ module prs_lut_acc #(
     end
   endgenerate
 
-  wire [SLICE_W-1:0] row_sum = segment[0*SLICE_W+:SLICE_W] + segment[1*SLICE_W+:SLICE_W]
-      + segment[2*SLICE_W+:SLICE_W];
-  wire [3*SLICE_W-1:0] third_sum;
+  wire [  PART_W-1:0] row_part;
+  wire [3*PART_W-1:0] third_part;
+  wire [ 3*ACC_W-1:0] entry_s6;
+
+  // CORRECTIONS
+  // In build R each third adds its entry of the lane row, and the row sum of
+  // an unpacked tile adds all three. The entries' sum is formed a stage early
+  // so that each part is one carry-save add of four operands.
+  generate
+    if (CORRECT != 0) begin : g_correct
+      reg [3*ACC_W-1:0] cv_s6;
+      reg [  ACC_W-1:0] cv_row_s6;
+
+      always @(posedge clk) begin
+        cv_s6 <= prs_lut_cv_s5;
+        cv_row_s6 <= prs_lut_cv_s5[0*ACC_W+:ACC_W] + prs_lut_cv_s5[1*ACC_W+:ACC_W]
+            + prs_lut_cv_s5[2*ACC_W+:ACC_W];
+      end
+
+      assign entry_s6 = cv_s6;
+
+      prs_lut_fix_add #(
+          .TERM_W(SLICE_W),
+          .ACC_W (ACC_W),
+          .FRAC_W(FRAC_W)
+      ) u_row_add (
+          .term_0    (segment[0*SLICE_W+:SLICE_W]),
+          .term_1    (segment[1*SLICE_W+:SLICE_W]),
+          .term_2    (segment[2*SLICE_W+:SLICE_W]),
+          .correction(cv_row_s6),
+          .sum       (row_part)
+      );
+    end else begin : g_plain
+      wire [SLICE_W-1:0] row_sum = segment[0*SLICE_W+:SLICE_W] + segment[1*SLICE_W+:SLICE_W]
+          + segment[2*SLICE_W+:SLICE_W];
+
+      assign row_part = row_sum;
+      assign entry_s6 = {(3 * ACC_W) {1'b0}};
+
+      /* verilator lint_off UNUSEDSIGNAL */  // build D has no corrections
+      wire unused_cv = |{prs_lut_cv_s5, entry_s6};
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
 
   genvar third;
   generate
@@ -177,11 +249,25 @@ module prs_lut_acc #(
                                                                : {SLICE_W{1'b0}};
       wire [SLICE_W-1:0] term_2 = (segment_third[5:4] == THIRD) ? segment[2*SLICE_W+:SLICE_W]
                                                                : {SLICE_W{1'b0}};
-      assign third_sum[third*SLICE_W+:SLICE_W] = term_0 + term_1 + term_2;
+      if (CORRECT != 0) begin : g_correct
+        prs_lut_fix_add #(
+            .TERM_W(SLICE_W),
+            .ACC_W (ACC_W),
+            .FRAC_W(FRAC_W)
+        ) u_add (
+            .term_0    (term_0),
+            .term_1    (term_1),
+            .term_2    (term_2),
+            .correction(entry_s6[third*ACC_W+:ACC_W]),
+            .sum       (third_part[third*PART_W+:PART_W])
+        );
+      end else begin : g_plain
+        assign third_part[third*SLICE_W+:SLICE_W] = term_0 + term_1 + term_2;
+      end
     end
   endgenerate
 
-  reg [SLICE_W-1:0] part_s7[0:2];
+  reg [PART_W-1:0] part_s7[0:2];
   reg [WORD_W-1:0] read_word_s7;
 
   // S7 CONTROL
@@ -214,9 +300,9 @@ module prs_lut_acc #(
   end
 
   always @(posedge clk) begin
-    part_s7[0] <= (packed_s6 || group_s6) ? third_sum[0*SLICE_W+:SLICE_W] : row_sum;
-    part_s7[1] <= third_sum[1*SLICE_W+:SLICE_W];
-    part_s7[2] <= third_sum[2*SLICE_W+:SLICE_W];
+    part_s7[0] <= (packed_s6 || group_s6) ? third_part[0*PART_W+:PART_W] : row_part;
+    part_s7[1] <= third_part[1*PART_W+:PART_W];
+    part_s7[2] <= third_part[2*PART_W+:PART_W];
     if (read_s6) begin
       read_word_s7 <= ram_rdata;
     end
@@ -256,11 +342,17 @@ module prs_lut_acc #(
       wire hit_0 = (offset == 4'd0);
       wire hit_1 = (offset == 4'd1) && (nrows_s7 != 2'd1);
       wire hit_2 = (offset == 4'd2) && (nrows_s7 == 2'd3);
-      wire [SLICE_W-1:0] part = hit_0 ? part_s7[0] : hit_1 ? part_s7[1] : hit_2 ? part_s7[2]
-                                 : {SLICE_W{1'b0}};
-      wire [ACC_W-1:0] addend = {
-        {(ACC_W - SLICE_W - FRAC_W) {part[SLICE_W-1]}}, part, {FRAC_W{1'b0}}
-      };
+      wire [PART_W-1:0] part = hit_0 ? part_s7[0] : hit_1 ? part_s7[1] : hit_2 ? part_s7[2]
+                                : {PART_W{1'b0}};
+      wire [ACC_W-1:0] addend;
+      if (CORRECT != 0) begin : g_fixed
+        assign addend = part;
+      end else begin : g_integer
+        wire [ACC_W-1:0] widened = {
+          {(ACC_W - SLICE_W - FRAC_W) {part[SLICE_W-1]}}, part, {FRAC_W{1'b0}}
+        };
+        assign addend = widened;
+      end
       assign window_sum[lane*ACC_W+:ACC_W] = window[lane*ACC_W+:ACC_W] + addend;
     end
   endgenerate
@@ -285,7 +377,7 @@ module prs_lut_acc #(
   reg                  write_b_s8;
   reg [ACC_ADDR_W-1:0] addr_a_s8;
   reg [ACC_ADDR_W-1:0] addr_b_s8;
-  reg [   SLICE_W-1:0] part_s8    [0:2];
+  reg [    PART_W-1:0] part_s8    [0:2];
   reg [  2*WORD_W-1:0] window_s8;
 
   always @(posedge clk or negedge rst_n) begin
@@ -326,10 +418,16 @@ module prs_lut_acc #(
     for (position = 0; position < 3; position = position + 1) begin : g_position
       wire [3:0] lane_index = {1'b0, lane0_s8} + position;
       wire [ACC_W-1:0] row_value = window_s8[lane_index*ACC_W+:ACC_W];
-      wire [SLICE_W-1:0] part = part_s8[position];
-      wire [ACC_W-1:0] group_value = {
-        {(ACC_W - SLICE_W - FRAC_W) {part[SLICE_W-1]}}, part, {FRAC_W{1'b0}}
-      };
+      wire [PART_W-1:0] part = part_s8[position];
+      wire [ACC_W-1:0] group_value;
+      if (CORRECT != 0) begin : g_fixed
+        assign group_value = part;
+      end else begin : g_integer
+        wire [ACC_W-1:0] widened = {
+          {(ACC_W - SLICE_W - FRAC_W) {part[SLICE_W-1]}}, part, {FRAC_W{1'b0}}
+        };
+        assign group_value = widened;
+      end
       assign span_value[position*ACC_W+:ACC_W] = direct_s8 ? group_value : row_value;
     end
   endgenerate

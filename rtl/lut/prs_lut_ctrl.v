@@ -7,7 +7,8 @@ module prs_lut_ctrl #(
     parameter integer WRITE_AT   = 9,    // first accumulator write
     parameter integer ROW_W      = 8,
     parameter integer WORD_W     = 5,
-    parameter integer ACC_ADDR_W = 8
+    parameter integer ACC_ADDR_W = 8,
+    parameter integer CORRECT    = 0     // build R: lane rows take correction entries
 ) (
     input  wire                  clk,
     input  wire                  rst_n,
@@ -34,8 +35,10 @@ module prs_lut_ctrl #(
     input  wire                  prs_tbl_tdone,
     output reg                   prs_lut_trel,
     output wire                  prs_lut_bank_s3,
-    // credits
+    // credits and corrections
     input  wire                  prs_dq_credit,
+    input  wire                  prs_lut_cv_ok,
+    output wire                  prs_lut_cv_take,
     // accumulate control
     output wire                  prs_lut_valid_s5,
     output wire                  prs_lut_emit_s5,
@@ -227,8 +230,13 @@ module prs_lut_ctrl #(
   wire table_ok = !first_row || (tables_ready != {TBL_W{1'b0}});
   wire credit_ok = !emit || (credits != {CREDIT_W{1'b0}});
 
-  wire enter = half_loaded[read_half] && row_written && table_ok && credit_ok && port_free
-            && !(need_read && word_hit) && !prs_seq_flush;
+  // Corrections are added in the last quarter, where the thirds are read out,
+  // so each third gets its entry once per tile and token.
+  wire need_cv = (CORRECT != 0) && last_quarter;
+  wire cv_ok = !need_cv || prs_lut_cv_ok;
+
+  wire enter = half_loaded[read_half] && row_written && table_ok && credit_ok && cv_ok
+            && port_free && !(need_read && word_hit) && !prs_seq_flush;
 
   wire [INFO_W-1:0] info_s0;
   assign info_s0[F_TBANK]              = table_bank;
@@ -289,6 +297,7 @@ module prs_lut_ctrl #(
   // TABLES AND CREDITS
   wire take_table = enter && first_row;
   wire take_credit = enter && emit;
+  assign prs_lut_cv_take = enter && need_cv;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

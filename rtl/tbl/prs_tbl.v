@@ -1,8 +1,6 @@
 // Table builder: one table per pass, written into the array's spare bank.
 module prs_tbl #(
-    /* verilator lint_off UNUSEDPARAM */  // tables are the same in both builds
     parameter integer BUILD_R = 0,
-    /* verilator lint_on UNUSEDPARAM */
     parameter integer LANES   = 96
 ) (
     clk,
@@ -25,6 +23,10 @@ module prs_tbl #(
     prs_tbl_tw_data,
     prs_tbl_tdone,
     prs_lut_trel,
+    prs_tbl_qs_valid,
+    prs_tbl_qs_chunk,
+    prs_tbl_qs_data,
+    prs_tbl_qs_last,
     prs_seq_flush
 );
 
@@ -97,6 +99,11 @@ module prs_tbl #(
   output wire [PRS_TBL_DATA_W-1:0] prs_tbl_tw_data;
   output reg prs_tbl_tdone;
   input wire prs_lut_trel;
+
+  output wire prs_tbl_qs_valid;
+  output wire [CHUNK_IDX_W-1:0] prs_tbl_qs_chunk;
+  output wire [CHUNK_W-1:0] prs_tbl_qs_data;
+  output wire prs_tbl_qs_last;
 
   input wire prs_seq_flush;
 
@@ -494,6 +501,62 @@ module prs_tbl #(
       prs_tbl_chunk_s4 <= {{GROUP_W{1'b0}}, prs_tbl_chunk_s4[CHUNK_W-1:GROUP_W]};
     end
   end
+
+  // SLICE VALUES (BUILD R)
+  // The correction unit gets every chunk as it is read, with the slice chunk
+  // number and, on the last chunk of the last quarter, the end of the token.
+  generate
+    if (BUILD_R != 0) begin : g_qs
+      reg [CHUNK_IDX_W-1:0] prs_tbl_qs_chunk_s1;
+      reg [CHUNK_IDX_W-1:0] prs_tbl_qs_chunk_s2;
+      reg [CHUNK_IDX_W-1:0] prs_tbl_qs_chunk_s3;
+      reg                   prs_tbl_qs_last_s1;
+      reg                   prs_tbl_qs_last_s2;
+      reg                   prs_tbl_qs_last_s3;
+      reg                   prs_tbl_qs_valid_s4;
+      reg [CHUNK_IDX_W-1:0] prs_tbl_qs_chunk_s4;
+      reg [    CHUNK_W-1:0] prs_tbl_qs_data_s4;
+      reg                   prs_tbl_qs_last_s4;
+
+      always @(posedge clk) begin
+        if (prs_tbl_issue_s0) begin
+          prs_tbl_qs_chunk_s1 <= prs_tbl_slice_chunk_s0;
+          prs_tbl_qs_last_s1  <= prs_tbl_token_end_s0;
+        end
+        prs_tbl_qs_chunk_s2 <= prs_tbl_qs_chunk_s1;
+        prs_tbl_qs_last_s2  <= prs_tbl_qs_last_s1;
+        prs_tbl_qs_chunk_s3 <= prs_tbl_qs_chunk_s2;
+        prs_tbl_qs_last_s3  <= prs_tbl_qs_last_s2;
+        if (prs_tbl_valid_s3) begin
+          prs_tbl_qs_chunk_s4 <= prs_tbl_qs_chunk_s3;
+          prs_tbl_qs_data_s4  <= prs_act_sp_rd_data & prs_tbl_byte_mask_s3;
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          prs_tbl_qs_valid_s4 <= 1'b0;
+          prs_tbl_qs_last_s4  <= 1'b0;
+        end else if (prs_seq_flush) begin
+          prs_tbl_qs_valid_s4 <= 1'b0;
+          prs_tbl_qs_last_s4  <= 1'b0;
+        end else begin
+          prs_tbl_qs_valid_s4 <= prs_tbl_valid_s3;
+          prs_tbl_qs_last_s4  <= prs_tbl_valid_s3 && prs_tbl_qs_last_s3;
+        end
+      end
+
+      assign prs_tbl_qs_valid = prs_tbl_qs_valid_s4;
+      assign prs_tbl_qs_chunk = prs_tbl_qs_chunk_s4;
+      assign prs_tbl_qs_data  = prs_tbl_qs_data_s4;
+      assign prs_tbl_qs_last  = prs_tbl_qs_last_s4;
+    end else begin : g_no_qs
+      assign prs_tbl_qs_valid = 1'b0;
+      assign prs_tbl_qs_chunk = {CHUNK_IDX_W{1'b0}};
+      assign prs_tbl_qs_data  = {CHUNK_W{1'b0}};
+      assign prs_tbl_qs_last  = 1'b0;
+    end
+  endgenerate
 
   // ENTRIES
   reg              prs_tbl_valid_s5;

@@ -175,6 +175,10 @@ module prs_top #(
   wire                  prs_tbl_tw_rep;
   wire [PRS_TBL_DATA_W-1:0] prs_tbl_tw_data;
   wire                  prs_tbl_tdone;
+  wire                  prs_tbl_qs_valid;
+  wire [           3:0] prs_tbl_qs_chunk;
+  wire [PRS_QS_CHUNK_W-1:0] prs_tbl_qs_data;
+  wire                  prs_tbl_qs_last;
 
   // ARRAY SIGNALS
   wire                  prs_lut_tc_ready;
@@ -186,6 +190,7 @@ module prs_top #(
   wire [          23:0] prs_lut_sp_row;
   wire [           2:0] prs_lut_sp_token;
   wire                  prs_lut_sp_end;
+  wire                  prs_lut_cv_ready;
 
   // DEQUANTIZE SIGNALS
   wire                  prs_dq_tc_ready;
@@ -208,6 +213,8 @@ module prs_top #(
   wire                  prs_cor_tc_ready;
   wire                  prs_cor_of_ready;
   wire                  prs_cor_rs_ready;
+  wire                  prs_cor_cv_valid;
+  wire [     3*ACC_W-1:0] prs_cor_cv_data;
 
   // SEQUENCER AND REGISTERS
   prs_seq #(
@@ -459,6 +466,10 @@ module prs_top #(
       .prs_tbl_tw_data     (prs_tbl_tw_data),
       .prs_tbl_tdone       (prs_tbl_tdone),
       .prs_lut_trel        (prs_lut_trel),
+      .prs_tbl_qs_valid    (prs_tbl_qs_valid),
+      .prs_tbl_qs_chunk    (prs_tbl_qs_chunk),
+      .prs_tbl_qs_data     (prs_tbl_qs_data),
+      .prs_tbl_qs_last     (prs_tbl_qs_last),
       .prs_seq_flush       (prs_seq_flush)
   );
 
@@ -490,6 +501,9 @@ module prs_top #(
       .prs_lut_sp_token    (prs_lut_sp_token),
       .prs_lut_sp_end      (prs_lut_sp_end),
       .prs_dq_credit       (prs_dq_credit),
+      .prs_cor_cv_valid    (prs_cor_cv_valid),
+      .prs_lut_cv_ready    (prs_lut_cv_ready),
+      .prs_cor_cv_data     (prs_cor_cv_data),
       .prs_seq_flush       (prs_seq_flush)
   );
 
@@ -538,7 +552,8 @@ module prs_top #(
 
   // CORRECTION
   // Build D has no correction unit, and its descriptors never carry
-  // offsets or residuals, so the decoder's metadata outputs stay idle.
+  // offsets or residuals, so the decoder's metadata outputs stay idle and
+  // the array takes no correction entries.
   generate
     if (BUILD_R != 0) begin : g_cor
       prs_cor #(
@@ -546,6 +561,7 @@ module prs_top #(
       ) u_cor (
           .clk                 (clk),
           .rst_n               (rst_sync_n),
+          .prs_seq_job_info    (prs_seq_job_info),
           .prs_seq_tc_cor_valid(prs_seq_tc_cor_valid),
           .prs_cor_tc_ready    (prs_cor_tc_ready),
           .prs_seq_tc_cor      (prs_seq_tc_cor),
@@ -556,12 +572,21 @@ module prs_top #(
           .prs_cor_rs_ready    (prs_cor_rs_ready),
           .prs_dec_rs_data     (prs_dec_rs_data),
           .prs_act_tsum        (prs_act_tsum),
+          .prs_tbl_qs_valid    (prs_tbl_qs_valid),
+          .prs_tbl_qs_chunk    (prs_tbl_qs_chunk),
+          .prs_tbl_qs_data     (prs_tbl_qs_data),
+          .prs_tbl_qs_last     (prs_tbl_qs_last),
+          .prs_cor_cv_valid    (prs_cor_cv_valid),
+          .prs_lut_cv_ready    (prs_lut_cv_ready),
+          .prs_cor_cv_data     (prs_cor_cv_data),
           .prs_seq_flush       (prs_seq_flush)
       );
     end else begin : g_no_cor
       assign prs_cor_tc_ready = 1'b1;
       assign prs_cor_of_ready = 1'b1;
       assign prs_cor_rs_ready = 1'b1;
+      assign prs_cor_cv_valid = 1'b0;
+      assign prs_cor_cv_data  = {(3 * ACC_W) {1'b0}};
     end
   endgenerate
 

@@ -2,7 +2,8 @@
 
 REPO        := $(abspath ../../..)
 LANES       ?= 96
-BUILD_DIR   ?= $(REPO)/build/lut/unit$(if $(filter-out 96,$(LANES)),_l$(LANES))
+BUILD_R     ?= 0
+BUILD_DIR   ?= $(REPO)/build/lut/unit$(if $(filter-out 96,$(LANES)),_l$(LANES))$(if $(filter-out 0,$(BUILD_R)),_r$(BUILD_R))
 SIM         := verilator
 TOPLEVEL_LANG := verilog
 SIM_BUILD   := $(BUILD_DIR)/sim_build
@@ -20,12 +21,14 @@ COCOTB_TOPLEVEL     := prs_lut
 COCOTB_TEST_MODULES := test_lut
 
 EXTRA_ARGS += +incdir+$(REPO)/rtl/include
-EXTRA_ARGS += -GLANES=$(LANES)
+EXTRA_ARGS += -GLANES=$(LANES) -GBUILD_R=$(BUILD_R)
 EXTRA_ARGS += --assert --x-assign unique --x-initial unique
-EXTRA_ARGS += -Wno-fatal -Wno-lint -Wno-style
-BUILD_ARGS += -j2
+# make lint runs Verilator -Wall on these files, so the simulation build leaves
+# lint and style warnings to it.
+EXTRA_ARGS += -Wno-lint -Wno-style
+BUILD_ARGS += $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(shell nproc))
 COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
 export COCOTB_RANDOM_SEED := $(SEED)
-export LANES
+export LANES BUILD_R
 
 include $(shell cocotb-config --makefiles)/Makefile.sim

@@ -8,10 +8,15 @@ TILE_ROWS = 256
 SLICE_K = 384
 SLICE_GROUPS = 96
 LANES = int(os.environ.get("LANES", "96"))
+BUILD_R = int(os.environ.get("BUILD_R", "0"))
 QUARTERS = SLICE_GROUPS // LANES  # passes per tile and token
 THIRD_LANES = 32
 ENTRY_BITS = 10
-ACC_W = 32
+ACC_W = 40 if BUILD_R else 32
+FRAC_W = 9 if BUILD_R else 0
+# Build R sums stay below 2^25 with 9 fraction bits, so the entries of a test
+# are drawn to keep every span inside that range.
+FIXED_LIMIT = 1 << (25 + FRAC_W)
 
 SCALE_TENSOR = 0
 SCALE_ROW = 1
@@ -168,7 +173,7 @@ class Tile:
 
 
 class Job:
-    def __init__(self, rng, n, k, batch, smode, slot=0, periodic=False):
+    def __init__(self, rng, n, k, batch, smode, slot=0, periodic=False, cv_extreme=False):
         self.n = n
         self.k = k
         self.batch = batch
@@ -187,6 +192,23 @@ class Job:
         self.q[:, k:] = 0
         self.tiles = [Tile(self, rb, s) for rb in range(self.row_blocks)
                       for s in range(self.slices)]
+        # correction entries of every lane row of every (tile, token), in array order
+        self.cv = {}
+        if BUILD_R:
+            # Half of the integer range is left to the lookups. Extreme entries
+            # all take the limit with one sign, so row spans grow to near 2^33.
+            spans = 1 if smode == SCALE_GROUP else self.slices
+            limit = (FIXED_LIMIT // 2) // (3 * spans)
+            sign = 1 if rng.random() < 0.5 else -1
+            for index, tile in enumerate(self.tiles):
+                for token in range(batch):
+                    for m in range(tile.lrows):
+                        if cv_extreme:
+                            entry = [sign * limit] * 3
+                        else:
+                            bound = min(limit, 1 << 12) if rng.random() < 0.5 else limit
+                            entry = [int(v) for v in rng.integers(-bound, bound + 1, size=3)]
+                        self.cv[index, token, m] = entry
 
     def passes(self):
         """(tile, token, quarter) in array order, one table each."""
@@ -196,9 +218,18 @@ class Job:
                     yield tile, token, quarter
 
     def token_passes(self):
-        for tile in self.tiles:
+        """(tile index, tile, token) in array order."""
+        for index, tile in enumerate(self.tiles):
             for token in range(self.batch):
-                yield tile, token
+                yield index, tile, token
+
+    def cv_entries(self):
+        """Correction entries in the order the array takes them (build R only)."""
+        if not BUILD_R:
+            return
+        for index, tile, token in self.token_passes():
+            for m in range(tile.lrows):
+                yield self.cv[index, token, m]
 
     def lane_rows(self):
         for tile in self.tiles:
@@ -210,11 +241,12 @@ class Job:
         bundles = []
         acc = {}
         group_mode = self.smode == SCALE_GROUP
-        for tile, token in self.token_passes():
+        for index, tile, token in self.token_passes():
             closes = group_mode or tile.rb_last
             pass_bundles = []
             for m in range(tile.lrows):
-                thirds = [tile.third_sum(token, m, j) for j in range(3)]
+                cv = self.cv.get((index, token, m), [0, 0, 0])
+                thirds = [(tile.third_sum(token, m, j) << FRAC_W) + cv[j] for j in range(3)]
                 if tile.packed:
                     positions = [j for j in range(3) if tile.row_of(m, j) is not None]
                     r0 = 3 * m

@@ -8,7 +8,7 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from lut_model import ACC_W, SCALE_GROUP, SCALE_ROW, SCALE_TENSOR, Job
+from lut_model import ACC_W, BUILD_R, SCALE_GROUP, SCALE_ROW, SCALE_TENSOR, Job
 
 CREDITS = 16
 TIMEOUT_CYCLES = 60000
@@ -23,7 +23,7 @@ class Bench:
     """Cycle-based drivers for the tile command, lane row, table and credit ports."""
 
     def __init__(self, dut, seed, lr_stall=0.0, tc_stall=0.0, tw_gap=0.0, credit_delay=(1, 4),
-                 table_delay=0, reuse_tables=False):
+                 table_delay=0, reuse_tables=False, cv_stall=0.0, cv_hold=0, cv_start=0):
         self.dut = dut
         self.rng = random.Random(seed)
         self.lr_stall = lr_stall
@@ -32,6 +32,9 @@ class Bench:
         self.credit_delay = credit_delay
         self.table_delay = table_delay
         self.reuse_tables = reuse_tables
+        self.cv_stall = cv_stall
+        self.cv_hold = cv_hold
+        self.cv_start = cv_start
         self.bank_contents = [None, None]
         self.cycle = 0
         self.reset_streams()
@@ -43,6 +46,10 @@ class Bench:
         self.expected = deque()
         self.tc_valid = False
         self.lr_valid = False
+        self.cv_entries = deque()
+        self.cv_valid = False
+        self.cv_wait = 0
+        self.cv_refused = 0
         self.free_banks = 2
         self.bank = 0
         self.table_queue = deque()
@@ -60,6 +67,7 @@ class Bench:
         self.rows.extend(job.lane_rows())
         self.passes.extend(job.passes())
         self.expected.extend(job.expected_bundles())
+        self.cv_entries.extend(job.cv_entries())
         self.pass_count = getattr(self, "pass_count", 0) + len(list(job.passes()))
 
     async def reset(self):
@@ -68,7 +76,8 @@ class Bench:
         for name in ("prs_seq_tc_lut_valid", "prs_dec_lr_valid", "prs_tbl_tw_valid",
                      "prs_tbl_tw_bank", "prs_tbl_tw_lane", "prs_tbl_tw_rep", "prs_tbl_tdone",
                      "prs_dq_credit", "prs_seq_flush", "prs_seq_tc_lut", "prs_dec_lr_data",
-                     "prs_tbl_tw_data", "prs_seq_job_info"):
+                     "prs_tbl_tw_data", "prs_seq_job_info", "prs_cor_cv_valid",
+                     "prs_cor_cv_data"):
             getattr(dut, name).value = 0
         for _ in range(5):
             await FallingEdge(dut.clk)
@@ -115,6 +124,25 @@ class Bench:
             self.lr_valid = True
             self.drive("prs_dec_lr_data", self.rows[0])
         self.drive("prs_dec_lr_valid", int(self.lr_valid))
+
+        # correction entries, valid held until taken; cv_hold withholds each
+        # entry for that many cycles after the previous one was taken
+        if self.cv_valid and int(dut.prs_lut_cv_ready.value):
+            self.cv_entries.popleft()
+            self.cv_valid = False
+            self.cv_wait = self.cv_hold
+        elif self.cv_valid:
+            self.cv_refused += 1
+        if self.cv_wait:
+            self.cv_wait -= 1
+        elif self.cycle < self.cv_start:
+            pass
+        elif not self.cv_valid and self.cv_entries and rng.random() >= self.cv_stall:
+            self.cv_valid = True
+            mask = (1 << ACC_W) - 1
+            self.drive("prs_cor_cv_data",
+                       sum((value & mask) << (ACC_W * j) for j, value in enumerate(self.cv_entries[0])))
+        self.drive("prs_cor_cv_valid", int(self.cv_valid))
 
         # table builder: bank released on trel
         if int(dut.prs_lut_trel.value):
@@ -189,7 +217,8 @@ class Bench:
         self.received += 1
 
     def done(self):
-        return (not self.expected and not self.credit_due and self.trels == self.pass_count)
+        return (not self.expected and not self.credit_due and self.trels == self.pass_count
+                and not self.cv_entries)
 
     async def cycle_once(self):
         await RisingEdge(self.dut.clk)
@@ -210,6 +239,7 @@ class Bench:
         assert not self.expected, f"{len(self.expected)} bundles missing after {self.cycle} cycles"
         assert self.trels == self.pass_count, f"{self.trels} trel pulses for {self.pass_count} passes"
         assert self.outstanding == 0
+        assert not self.cv_entries, f"{len(self.cv_entries)} correction entries not taken"
         return self.cycle
 
 
@@ -220,11 +250,11 @@ async def start(dut, seed=1, **kwargs):
     return bench
 
 
-async def run_jobs(dut, shapes, seed=1, periodic=False, **kwargs):
+async def run_jobs(dut, shapes, seed=1, periodic=False, cv_extreme=False, **kwargs):
     bench = await start(dut, seed, **kwargs)
     rng = np.random.default_rng(seed)
     for n, k, batch, smode in shapes:
-        bench.load(Job(rng, n, k, batch, smode, periodic=periodic))
+        bench.load(Job(rng, n, k, batch, smode, periodic=periodic, cv_extreme=cv_extreme))
     cycles = await bench.run()
     dut._log.info("%d bundles in %d cycles", bench.received, cycles)
     return bench
@@ -348,7 +378,7 @@ async def flush_mid_job(dut):
     await RisingEdge(dut.clk)
     dut.prs_seq_flush.value = 1
     for name in ("prs_seq_tc_lut_valid", "prs_dec_lr_valid", "prs_tbl_tw_valid", "prs_tbl_tdone",
-                 "prs_dq_credit"):
+                 "prs_dq_credit", "prs_cor_cv_valid"):
         getattr(dut, name).value = 0
     await RisingEdge(dut.clk)
     dut.prs_seq_flush.value = 0
@@ -360,3 +390,43 @@ async def flush_mid_job(dut):
         assert int(dut.prs_lut_tc_ready.value) == (index > 0), "ready after the flush"
     bench.load(Job(rng, 5, 2048, 3, SCALE_ROW))
     await bench.run()
+
+
+# CORRECTIONS (BUILD R)
+# Each test also runs in build D, where no entry is driven and none is needed.
+@cocotb.test()
+async def corrections_per_group(dut):
+    """Unpacked and packed per-group tiles, each third with its own entry."""
+    await run_jobs(dut, [(7, 500, 2, SCALE_GROUP), (40, 128, 3, SCALE_GROUP),
+                         (5, 129, 1, SCALE_GROUP)], seed=31)
+
+
+@cocotb.test()
+async def corrections_per_row(dut):
+    """Row spans add all three entries of every slice, packed tails included."""
+    await run_jobs(dut, [(9, 2000, 3, SCALE_ROW), (20, 300, 2, SCALE_TENSOR),
+                         (257, 800, 1, SCALE_ROW)], seed=37)
+
+
+@cocotb.test()
+async def corrections_late(dut):
+    """Entries arrive slowly and irregularly, so lane rows wait at entry."""
+    await run_jobs(dut, [(12, 1000, 2, SCALE_ROW), (10, 500, 3, SCALE_GROUP),
+                         (30, 128, 2, SCALE_ROW)], seed=41, cv_stall=0.7, cv_hold=3)
+
+
+@cocotb.test()
+async def corrections_after_pause(dut):
+    """No entry for the first 2,000 cycles, then one a cycle, so the queue fills behind stalls."""
+    bench = await run_jobs(dut, [(256, 768, 2, SCALE_ROW), (64, 900, 1, SCALE_GROUP)], seed=43,
+                           credit_delay=(10, 40), lr_stall=0.3, cv_start=2000)
+    if BUILD_R:
+        assert bench.cv_refused > 0, "the entry queue never filled"
+
+
+@cocotb.test()
+async def corrections_full_range(dut):
+    """Entries of one sign at the limit, so an 86-slice row span grows to near 2^33."""
+    await run_jobs(dut, [(6, 32768, 1, SCALE_ROW), (6, 384, 2, SCALE_GROUP),
+                         (3, 128, 1, SCALE_TENSOR)], seed=47, cv_extreme=True,
+                   credit_delay=(0, 2))

@@ -1,0 +1,76 @@
+// Correction entries of build R: queue, claims at entry and release to the accumulate stage.
+module prs_lut_cv #(
+    parameter integer ENTRY_W = 120,  // three lane thirds
+    parameter integer DEPTH   = 8,
+    parameter integer CNT_W   = 4,
+    parameter integer POP_AT  = 4     // cycles from entry to the queue read
+) (
+    input  wire               clk,
+    input  wire               rst_n,
+    input  wire               prs_seq_flush,
+    // entries from the correction unit
+    input  wire               prs_cor_cv_valid,
+    output wire               prs_lut_cv_ready,
+    input  wire [ENTRY_W-1:0] prs_cor_cv_data,
+    // claims at lane row entry
+    output wire               prs_lut_cv_ok,
+    input  wire               prs_lut_cv_take,
+    // entry of the lane row at s5, zero for a lane row that took none
+    output reg  [ENTRY_W-1:0] prs_lut_cv_s5
+);
+
+  // QUEUE
+  // A lane row claims its entry at entry and reads it POP_AT cycles later, so
+  // the queue holds the claimed entries of the lane rows in flight as well as
+  // the ones still free. Eight entries keep one lane row a cycle.
+  wire               push = prs_cor_cv_valid && prs_lut_cv_ready;
+  wire [ENTRY_W-1:0] queue_data;
+  /* verilator lint_off UNUSEDSIGNAL */  // for the bound checker
+  wire               queue_valid;
+  wire [  CNT_W-1:0] queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [   POP_AT:1] claim_q;  // bit k: a claim made k cycles ago
+  wire               pop = claim_q[POP_AT];
+
+  prs_fifo #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(DEPTH),
+      .CNT_W(CNT_W)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (prs_seq_flush),
+      .in_valid (prs_cor_cv_valid),
+      .in_ready (prs_lut_cv_ready),
+      .in_data  (prs_cor_cv_data),
+      .out_valid(queue_valid),
+      .out_ready(pop),
+      .out_data (queue_data),
+      .count    (queue_count)
+  );
+
+  // CLAIMS
+  reg [CNT_W-1:0] free_count;  // entries in the queue and not claimed
+
+  assign prs_lut_cv_ok = (free_count != {CNT_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_count <= {CNT_W{1'b0}};
+      claim_q    <= {POP_AT{1'b0}};
+    end else if (prs_seq_flush) begin
+      free_count <= {CNT_W{1'b0}};
+      claim_q    <= {POP_AT{1'b0}};
+    end else begin
+      free_count <= free_count + {{(CNT_W - 1) {1'b0}}, push}
+          - {{(CNT_W - 1) {1'b0}}, prs_lut_cv_take};
+      claim_q <= {claim_q[POP_AT-1:1], prs_lut_cv_take};
+    end
+  end
+
+  // READ
+  always @(posedge clk) begin
+    prs_lut_cv_s5 <= pop ? queue_data : {ENTRY_W{1'b0}};
+  end
+
+endmodule
