@@ -438,6 +438,58 @@ async def test_r_error_edges(dut):
     expect_codes(outcomes, [0])
 
 
+async def halted_job(tb, images, code):
+    outcomes = await tb.run_jobs(images)
+    expect_codes(outcomes, [code])
+    await tb.clear_irq()
+    await tb.write_reg(jb.REG_CTRL, 0x3)
+    return outcomes[0]
+
+
+@cocotb.test()
+async def test_r_error_rank_and_length(dut):
+    """Residual errors against the other weight errors, and stream lengths that count the new sub-parts.
+
+    SLVERR on a residual beat ranks before the NaN entry it holds, a NaN scale
+    ranks before a NaN residual of its tile, a stream that ends inside the
+    last tile's residuals is short, and one two beats past its layout is long.
+    """
+    tb = await start(dut, 166)
+    image = tb.factory.make(300, 500, pk.PACK_2BIT, st.SCALE_GROUP_MODE, flags=BOTH)
+    d = image.desc
+    tiles = st.tile_layout(d.n, d.k, d.packing, d.scale, True, True)
+    image.weights.residuals[2, 1, 1] = (40, 0xFF)
+    tb.factory.encode(image)
+    beat = d.w_addr + tiles[1].residual_start * 64
+    tb.faults.w_read.add(beat)
+    outcome = await halted_job(tb, [image], jb.ERR_W_READ)
+    assert outcome.location == beat and not outcome.blocks
+    tb.faults.w_read.clear()
+
+    image = tb.factory.make(300, 500, pk.PACK_2BIT, st.SCALE_GROUP_MODE, flags=BOTH)
+    d = image.desc
+    image.weights.residuals[2, 1, 1] = (40, 0xFF)
+    image.weights.scales[9, 3] = 0x7F80
+    tb.factory.encode(image)
+    outcome = await halted_job(tb, [image], jb.ERR_W_SCALE)
+    assert outcome.location == d.w_addr + tiles[1].scale_start * 64 + 2 * 9 * tiles[1].scale_groups
+
+    tiles = st.tile_layout(300, 500, pk.PACK_2BIT, st.SCALE_ROW, True, True)
+    short = tiles[-1].end - tiles[-1].residual_start - 2
+    image = tb.factory.make(300, 500, pk.PACK_2BIT, st.SCALE_ROW, flags=BOTH, w_len_delta=-short)
+    outcome = await halted_job(tb, [image], jb.ERR_W_SHORT)
+    assert outcome.location == image.desc.w_addr + (tiles[-1].residual_start + 2) * 64
+    assert [b.block for b in outcome.blocks] == [0]
+
+    image = tb.factory.make(300, 500, pk.PACK_2BIT, st.SCALE_TENSOR, flags=BOTH, w_len_delta=2)
+    after = tb.factory.make(30, 200, pk.PACK_5TRIT, st.SCALE_ROW, flags=BOTH)
+    outcomes = await tb.run_jobs([image, after])
+    expect_codes(outcomes, [jb.ERR_W_LONG])
+    assert [b.block for b in outcomes[0].blocks] == [0]
+    outcomes = await resume_and_check(tb, [after])
+    expect_codes(outcomes, [0])
+
+
 # WORST-CASE ACCUMULATOR
 
 def worst_case_image(factory, n, k, scale_mode):
