@@ -2,6 +2,7 @@ from fractions import Fraction
 
 import cocotb
 import numpy as np
+from cocotb.triggers import ClockCycles
 
 from env import ADDR_W, Testbench
 from prs_model import build as bd
@@ -488,6 +489,27 @@ async def test_r_error_rank_and_length(dut):
     assert [b.block for b in outcomes[0].blocks] == [0]
     outcomes = await resume_and_check(tb, [after])
     expect_codes(outcomes, [0])
+
+
+@cocotb.test()
+async def test_r_reset_mid_job(dut):
+    """Reset while a job with offsets and residuals runs, then new build R jobs after the ring is set up again."""
+    tb = await start(dut, 167)
+    image = tb.factory.make(512, 2048, pk.PACK_2BIT, st.SCALE_GROUP_MODE, flags=BOTH, batch=2)
+    tb.place(image)
+    head = tb.write_descriptors([image])
+    await tb.write_reg(jb.REG_RING_HEAD, head)
+    await ClockCycles(dut.clk, 3000)
+    assert tb.wport.outstanding() > 0, "no weight burst outstanding at reset"
+    await tb.reset()
+    assert not tb.reset_watch.violations, "; ".join(tb.reset_watch.violations[:5])
+    for base, block in tb.mem.segs.items():
+        tb.model_mem.write(base, block)
+    await tb.check_registers()
+    await tb.setup_ring(RING_BASE, RING_SLOTS)
+    images = [tb.factory.make(100, 700, pk.PACK_2BIT, scale_mode, flags=BOTH, batch=2) for scale_mode in st.SCALE_MODES]
+    outcomes = await tb.run_jobs(images)
+    expect_codes(outcomes, [0] * len(images))
 
 
 # WORST-CASE ACCUMULATOR
