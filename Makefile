@@ -65,10 +65,13 @@ $(ELAB_TARGETS): elab-%:
 	@BUILD_R=$(call build_of,$*) LANES=$(call lanes_of,$*) yosys -q -c syn/elab.tcl
 
 # TESTS
-# Every step shares one job pool, and -k lets the other steps finish after a
-# failure so that one run reports every failure. The whole-block models come
-# first, because their builds are the longest path.
+# The whole-block models are built first with every job slot, because their
+# builds are the longest path and long unit simulations would otherwise hold
+# the slots. A failed build shows again in its suite. Then every step shares
+# one job pool, and -k lets the other steps finish after a failure, so that
+# one run reports every failure.
 test:
+	-@$(MAKE) --no-print-directory $(PARALLEL) -k -O test-models
 	@$(MAKE) --no-print-directory $(PARALLEL) -k -O test-all
 
 test-all: test-top test-top-l24 test-unit test-model test-mutants
@@ -92,6 +95,14 @@ L24_TESTS := test_gemv_two_bit_2048 test_k_range test_n_range test_five_trit tes
   test_scale_per_tensor test_scale_per_group test_batch test_mixed_packings_queued \
   test_error_illegal_code test_error_weight_slverr test_error_abort_frees_scratchpad \
   test_reset_mid_job test_reset_first_cycle_access test_target_packing_change
+
+TOP_MODELS := $(foreach build,$(BUILDS),model-r$(build)-l96 model-r$(build)-l24)
+.PHONY: test-models $(TOP_MODELS)
+test-models: $(TOP_MODELS)
+
+$(TOP_MODELS): model-r%:
+	+@$(MAKE) --no-print-directory -C dv/tb BUILD_R=$(word 1,$(subst -l, ,$*)) LANES=$(word 2,$(subst -l, ,$*)) \
+	  SIM_BUILD=$(TOP_BUILD)/r$(word 1,$(subst -l, ,$*))_l$(word 2,$(subst -l, ,$*)) model
 
 # name, build, lanes, variable holding the test list (empty for every test)
 define top_suite
