@@ -7,4 +7,5 @@
 -f rtl/tbl/files.f
 -f rtl/lut/files.f
 -f rtl/dq/files.f
+-f rtl/cor/files.f
 -f rtl/top/files.f

@@ -10,7 +10,7 @@ export DESIGN_NICKNAME = prs_$(UNIT)_l$(LANES)_r$(BUILD_R)
 # SOURCES
 PRS_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 ifeq ($(UNIT),top)
-PRS_UNITS := common seq wf dec act tbl lut dq top
+PRS_UNITS := common seq wf dec act tbl lut dq cor top
 else
 PRS_UNITS := common $(UNIT)
 endif

@@ -17,7 +17,7 @@ for tool in make yosys sta python3; do
   command -v "$tool" > /dev/null || fail "$tool is not installed"
 done
 if [ "$unit" = top ]; then
-  units="common seq wf dec act tbl lut dq top"
+  units="common seq wf dec act tbl lut dq cor top"
   work=$root/build/synth_l${lanes}_r${build_r}
 else
   units="common $unit"
