@@ -292,21 +292,33 @@ pass:
 Reorder buffer
 ~~~~~~~~~~~~~~
 
-Burst k of the weight stream takes ID k mod 4 and reorder slot k mod 16, and
-is issued only when that slot has drained, so each ID's queue reduces to a
-lap count. R beats are written at (slot, beat) through two beat-parity banks
-with a two-entry skid each, and the drain reads the head slot in issue order.
-The weight fetch counts the beats of each burst itself. RLAST is only checked
-by an assertion. ``prs_wf_idle`` means that no burst is outstanding on the
-port. It is registered, so it follows the last beat by one cycle. A flush
-does not wait for the drain, and beats not yet drained are discarded.
+Burst k of the weight stream takes ID k mod 4 and reorder slot k mod 32. It
+is issued only when that slot has drained and fewer than 16 bursts are still
+waiting for their last beat, so each ID's queue reduces to a lap count. R
+beats are written at (slot, beat) through two beat-parity banks with a
+three-entry skid each, and the drain reads the head slot in issue order. The
+weight fetch counts the beats of each burst itself. RLAST is only checked by
+an assertion. ``prs_wf_idle`` means that no burst is outstanding on the port.
+It is registered, so it follows the last beat by one cycle. A flush does not
+wait for the drain, and beats not yet drained are discarded.
 
-A Murphi model of this protocol (2 IDs, 4 slots, bursts of 1 or 2 beats,
-responses of different IDs interleaved beat by beat, an error response, a
-flush and a reset that also resets the memory side) explores 429,216 states
-without error or deadlock under ``make model``. It leaves out the bank skid
-timing, which the cycle model of the tile buffer covers for the same bank
-structure, and the data values, which it tracks as beat identities.
+There are twice as many slots as bursts in flight because a burst keeps its
+slot after its last beat until every older burst has drained. When IDs
+return out of order, beats of younger bursts wait behind an older one that is
+still arriving, and the drain, at one beat per cycle against about 0.9 beats
+arriving, works such a backlog off slowly. With one slot per burst in flight
+those beats held up to five of the 16 slots, and the 11 or 12 bursts left on
+the port did not cover the 180 to 204 cycles of read latency. The extra slots
+take the upper half of the bank macros, which was unused before, so each bank
+is 256 words deep on the same macros.
+
+A Murphi model of this protocol (2 IDs, 4 slots, at most 2 bursts in flight,
+bursts of 1 or 2 beats, responses of different IDs interleaved beat by beat,
+an error response, a flush and a reset that also resets the memory side)
+explores 261,120 states without error or deadlock under ``make model``. It
+leaves out the bank skid timing, which the cycle model of the tile buffer
+covers for the same bank structure, and the data values, which it tracks as
+beat identities.
 
 The tile buffer model explores 16,033 states under ``make model``. It leaves
 out flush and reset.

@@ -1,10 +1,11 @@
 -- Weight fetch reorder protocol: bursts, per-ID responses, in-order drain.
 
 const
-  NUM_IDS   : 2;
-  NUM_SLOTS : 4;
-  MAX_LEN   : 2;
-  NUM_TAGS  : 8;  -- two laps of slots, so a beat from an older lap is caught
+  NUM_IDS    : 2;
+  NUM_SLOTS  : 4;
+  NUM_FLIGHT : 2;  -- bursts open on the port, fewer than the slots as in the RTL
+  MAX_LEN    : 2;
+  NUM_TAGS   : 8;  -- two laps of slots, so a beat from an older lap is caught
 
 type
   IdT    : 0 .. NUM_IDS - 1;
@@ -51,6 +52,7 @@ var
   head_lap    : array [IdT] of LapT;
   rx_beat     : array [IdT] of BeatT;
   outstanding : array [IdT] of CountT;
+  flight      : CountT;
   drain_slot  : SlotT;
   drain_beat  : BeatT;
   drain_tag   : TagT;
@@ -76,6 +78,16 @@ begin
   return OKAY;
 end;
 
+function open_bursts() : CountT;
+var total : CountT;
+begin
+  total := 0;
+  for i : IdT do
+    total := total + mem[i].count;
+  end;
+  return total;
+end;
+
 procedure clear_fetch();
 begin
   for s : SlotT do
@@ -96,6 +108,7 @@ begin
     rx_beat[i] := 0;
     outstanding[i] := 0;
   end;
+  flight := 0;
   drain_slot := 0;
   drain_beat := 0;
   drain_tag := 0;
@@ -137,10 +150,11 @@ startstate "no error"
 end;
 
 -- AR ISSUE
--- Burst k goes to slot k mod NUM_SLOTS on ID k mod NUM_IDS, only into a free slot.
+-- Burst k goes to slot k mod NUM_SLOTS on ID k mod NUM_IDS, only into a free
+-- slot and only while fewer than NUM_FLIGHT bursts wait for their last beat.
 ruleset len : LenT do
   rule "issue"
-    !flush_req & !slots[issue_slot].busy
+    !flush_req & !slots[issue_slot].busy & flight < NUM_FLIGHT
   ==>
   var id : IdT;
   begin
@@ -153,6 +167,7 @@ ruleset len : LenT do
     mem[id].reqs[mem[id].count].len := len;
     mem[id].count := mem[id].count + 1;
     outstanding[id] := outstanding[id] + 1;
+    flight := flight + 1;
     issue_slot := (issue_slot + 1) % NUM_SLOTS;
     issue_tag := (issue_tag + 1) % NUM_TAGS;
   end;
@@ -205,6 +220,7 @@ ruleset id : IdT do
       rx_beat[id] := 0;
       head_lap[id] := (head_lap[id] + 1) % (NUM_SLOTS / NUM_IDS);
       outstanding[id] := outstanding[id] - 1;
+      flight := flight - 1;
     else
       rx_beat[id] := rx_beat[id] + 1;
     end;
@@ -287,6 +303,9 @@ invariant "every burst in memory owns a busy slot"
 
 invariant "outstanding count matches memory"
   forall i : IdT do outstanding[i] = mem[i].count endforall;
+
+invariant "flight count matches the bursts open on the port"
+  flight <= NUM_FLIGHT & flight = open_bursts();
 
 invariant "drain head is the oldest busy slot"
   slots[drain_slot].busy | (drain_slot = issue_slot & drain_tag = issue_tag);

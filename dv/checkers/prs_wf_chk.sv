@@ -1,15 +1,14 @@
 // Bound checker of the weight fetch ports.
 module prs_wf_chk #(
     parameter integer ADDR_W      = 40,
-    parameter integer SLOTS       = 16,
+    parameter integer SLOTS       = 32,
+    parameter integer FLIGHT      = 16,
     parameter integer BURST_BEATS = 16,
     parameter integer IDS         = 4
 ) (
     input wire              clk,
     input wire              rst_n,
-    input wire              prs_seq_wf_valid,
     input wire              prs_wf_cmd_ready,
-    input wire              prs_seq_wf_slot,
     input wire [       1:0] m_axi_w_arid,
     input wire [ADDR_W-1:0] m_axi_w_araddr,
     input wire [       7:0] m_axi_w_arlen,
@@ -36,9 +35,17 @@ module prs_wf_chk #(
     input wire              r_end_s1
 );
 
-  localparam integer BOUNDARY_BEATS_W = $clog2(BURST_BEATS);
+  localparam integer BOUNDARY_W = $clog2(BURST_BEATS);
+  localparam integer SLOT_W = $clog2(SLOTS);
+  localparam integer ID_W = $clog2(IDS);
   localparam integer LAPS = SLOTS / IDS;
+  localparam integer LAP_W = $clog2(LAPS);
   localparam integer POS_W = 32;
+  localparam integer TRACK_RANGE = 1024;  // two laps of the slots in whole bursts
+  localparam [7:0] BURST_LEN_END = BURST_BEATS[7:0];
+  localparam [BOUNDARY_W:0] BOUNDARY_BEATS = BURST_BEATS[BOUNDARY_W:0];
+  localparam [7:0] FLIGHT_MAX = FLIGHT[7:0];
+  localparam [2:0] IDS_END = IDS[2:0];
 
   wire ar_fire = m_axi_w_arvalid && m_axi_w_arready;
   wire r_fire = m_axi_w_rvalid && m_axi_w_rready;
@@ -46,9 +53,15 @@ module prs_wf_chk #(
   wire [1:0] r_id = m_axi_w_rid;
 
   // RESET
+  // These two sample rst_n on the clock, which the design flops use asynchronously.
+  /* verilator lint_off SYNCASYNCNET */
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |->
       !m_axi_w_arvalid && !m_axi_w_rready && !prs_wf_valid && !prs_wf_cmd_ready);
+
+  a_rready_high :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> m_axi_w_rready);
+  /* verilator lint_on SYNCASYNCNET */
 
   // HANDSHAKES
   a_ar_hold :
@@ -75,9 +88,6 @@ module prs_wf_chk #(
       prs_wf_slot
   )));
 
-  a_rready_high :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> m_axi_w_rready);
-
   // BURST LEGALITY
   a_ar_size :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -85,7 +95,7 @@ module prs_wf_chk #(
 
   a_ar_len :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_w_arvalid |-> (m_axi_w_arlen < BURST_BEATS));
+      m_axi_w_arvalid |-> (m_axi_w_arlen < BURST_LEN_END));
 
   a_ar_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -94,70 +104,81 @@ module prs_wf_chk #(
   a_ar_boundary :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_w_arvalid |->
-      ({1'b0, m_axi_w_araddr[6+:BOUNDARY_BEATS_W]} + m_axi_w_arlen[BOUNDARY_BEATS_W:0]
-       < BURST_BEATS));
+      ({1'b0, m_axi_w_araddr[6+:BOUNDARY_W]} + m_axi_w_arlen[BOUNDARY_W:0] < BOUNDARY_BEATS));
 
   a_no_ar_in_flush :
   assert property (@(posedge clk) disable iff (!rst_n)
       (prs_seq_flush_req && !m_axi_w_arvalid) |=> !m_axi_w_arvalid || prs_seq_flush);
 
   // ID ORDER AND OUTSTANDING BURSTS
-  reg [7:0] ar_count;
+  reg [ID_W-1:0] ar_count;
   reg [7:0] outstanding;
-  reg [7:0] id_outstanding[0:3];
-  reg [7:0] id_beats[0:3];
-  reg [7:0] id_len[0:3][0:LAPS-1];
-  reg [7:0] id_head[0:3];
-  reg [7:0] id_tail[0:3];
+  reg [7:0] id_outstanding[0:IDS-1];
+  reg [7:0] id_beats[0:IDS-1];
+  reg [7:0] id_len[0:IDS-1][0:LAPS-1];
+  reg [LAP_W-1:0] id_head[0:IDS-1];
+  reg [LAP_W-1:0] id_tail[0:IDS-1];
+  wire [ID_W-1:0] ar_index = m_axi_w_arid[ID_W-1:0];
+  wire [ID_W-1:0] r_index = r_id[ID_W-1:0];
   integer i;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n || prs_seq_flush) begin
-      ar_count <= 8'd0;
+    if (!rst_n) begin
+      ar_count <= {ID_W{1'b0}};
       outstanding <= 8'd0;
-      for (i = 0; i < 4; i = i + 1) begin
+      for (i = 0; i < IDS; i = i + 1) begin
         id_outstanding[i] <= 8'd0;
         id_beats[i] <= 8'd0;
-        id_head[i] <= 8'd0;
-        id_tail[i] <= 8'd0;
+        id_head[i] <= {LAP_W{1'b0}};
+        id_tail[i] <= {LAP_W{1'b0}};
+      end
+    end else if (prs_seq_flush) begin
+      ar_count <= {ID_W{1'b0}};
+      outstanding <= 8'd0;
+      for (i = 0; i < IDS; i = i + 1) begin
+        id_outstanding[i] <= 8'd0;
+        id_beats[i] <= 8'd0;
+        id_head[i] <= {LAP_W{1'b0}};
+        id_tail[i] <= {LAP_W{1'b0}};
       end
     end else begin
       if (ar_fire) begin
-        ar_count <= ar_count + 8'd1;
-        id_len[m_axi_w_arid][id_tail[m_axi_w_arid]%LAPS] <= m_axi_w_arlen;
-        id_tail[m_axi_w_arid] <= id_tail[m_axi_w_arid] + 8'd1;
+        ar_count <= ar_count + 1'b1;
+        id_len[ar_index][id_tail[ar_index]] <= m_axi_w_arlen;
+        id_tail[ar_index] <= id_tail[ar_index] + 1'b1;
       end
       if (r_fire) begin
         if (m_axi_w_rlast) begin
-          id_beats[r_id] <= 8'd0;
-          id_head[r_id]  <= id_head[r_id] + 8'd1;
+          id_beats[r_index] <= 8'd0;
+          id_head[r_index]  <= id_head[r_index] + 1'b1;
         end else begin
-          id_beats[r_id] <= id_beats[r_id] + 8'd1;
+          id_beats[r_index] <= id_beats[r_index] + 8'd1;
         end
       end
       outstanding <= outstanding + (ar_fire ? 8'd1 : 8'd0) - ((r_fire && m_axi_w_rlast) ? 8'd1 : 8'd0);
-      for (i = 0; i < 4; i = i + 1) begin
+      for (i = 0; i < IDS; i = i + 1) begin
         id_outstanding[i] <= id_outstanding[i]
-            + ((ar_fire && m_axi_w_arid == i) ? 8'd1 : 8'd0)
-            - ((r_fire && m_axi_w_rlast && r_id == i) ? 8'd1 : 8'd0);
+            + ((ar_fire && ar_index == i[ID_W-1:0]) ? 8'd1 : 8'd0)
+            - ((r_fire && m_axi_w_rlast && r_index == i[ID_W-1:0]) ? 8'd1 : 8'd0);
       end
     end
   end
 
   a_id_round_robin :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_w_arvalid |-> (m_axi_w_arid == ar_count % IDS));
+      m_axi_w_arvalid |-> (m_axi_w_arid == {{(2 - ID_W) {1'b0}}, ar_count}));
 
   a_outstanding_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= SLOTS);
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= FLIGHT_MAX);
 
   a_r_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) r_fire |-> (id_outstanding[r_id] != 8'd0));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_fire |-> ({1'b0, r_id} < IDS_END) && (id_outstanding[r_index] != 8'd0));
 
   a_rlast_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (r_fire && id_outstanding[r_id] != 8'd0) |->
-      (m_axi_w_rlast == (id_beats[r_id] == id_len[r_id][id_head[r_id]%LAPS])));
+      (r_fire && id_outstanding[r_index] != 8'd0) |->
+      (m_axi_w_rlast == (id_beats[r_index] == id_len[r_index][id_head[r_index]])));
 
   a_r_end_internal :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -176,38 +197,43 @@ module prs_wf_chk #(
   reg [POS_W-1:0] issued_beats;
   reg [POS_W-1:0] out_beats;
   reg [POS_W-1:0] burst_base[0:SLOTS-1];
-  reg [7:0] slot_count;
-  reg [7:0] id_slot[0:3][0:LAPS-1];
+  reg [SLOT_W-1:0] slot_count;
+  reg [SLOT_W-1:0] id_slot[0:IDS-1][0:LAPS-1];
   reg track_seen;
   reg [511:0] track_data;
   reg [1:0] track_resp;
-  wire [7:0] r_slot = id_slot[r_id][id_head[r_id]%LAPS];
-  wire [POS_W-1:0] r_pos = burst_base[r_slot] + id_beats[r_id];
+  wire [SLOT_W-1:0] r_slot = id_slot[r_index][id_head[r_index]];
+  wire [POS_W-1:0] r_pos = burst_base[r_slot] + {{(POS_W - 8) {1'b0}}, id_beats[r_index]};
 
   initial begin
-    track_pos = $urandom % 64;
+    track_pos = $urandom % TRACK_RANGE;
   end
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n || prs_seq_flush) begin
+    if (!rst_n) begin
       issued_beats <= {POS_W{1'b0}};
       out_beats <= {POS_W{1'b0}};
-      slot_count <= 8'd0;
+      slot_count <= {SLOT_W{1'b0}};
+      track_seen <= 1'b0;
+    end else if (prs_seq_flush) begin
+      issued_beats <= {POS_W{1'b0}};
+      out_beats <= {POS_W{1'b0}};
+      slot_count <= {SLOT_W{1'b0}};
       track_seen <= 1'b0;
     end else begin
       if (ar_fire) begin
-        burst_base[slot_count%SLOTS] <= issued_beats;
-        id_slot[m_axi_w_arid][id_tail[m_axi_w_arid]%LAPS] <= slot_count % SLOTS;
-        issued_beats <= issued_beats + m_axi_w_arlen + 1;
-        slot_count <= slot_count + 8'd1;
+        burst_base[slot_count] <= issued_beats;
+        id_slot[ar_index][id_tail[ar_index]] <= slot_count;
+        issued_beats <= issued_beats + {{(POS_W - 8) {1'b0}}, m_axi_w_arlen} + 1'b1;
+        slot_count <= slot_count + 1'b1;
       end
-      if (r_fire && id_outstanding[r_id] != 8'd0 && r_pos == track_pos) begin
+      if (r_fire && id_outstanding[r_index] != 8'd0 && r_pos == track_pos) begin
         track_seen <= 1'b1;
         track_data <= m_axi_w_rdata;
         track_resp <= m_axi_w_rresp;
       end
       if (out_fire) begin
-        out_beats <= out_beats + 1;
+        out_beats <= out_beats + 1'b1;
       end
     end
   end
@@ -225,14 +251,13 @@ endmodule
 bind prs_wf prs_wf_chk #(
     .ADDR_W     (ADDR_W),
     .SLOTS      (SLOTS),
+    .FLIGHT     (FLIGHT),
     .BURST_BEATS(BURST_BEATS),
     .IDS        (IDS)
 ) u_prs_wf_chk (
     .clk              (clk),
     .rst_n            (rst_n),
-    .prs_seq_wf_valid (prs_seq_wf_valid),
     .prs_wf_cmd_ready (prs_wf_cmd_ready),
-    .prs_seq_wf_slot  (prs_seq_wf_slot),
     .m_axi_w_arid     (m_axi_w_arid),
     .m_axi_w_araddr   (m_axi_w_araddr),
     .m_axi_w_arlen    (m_axi_w_arlen),

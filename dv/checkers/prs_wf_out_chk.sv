@@ -9,6 +9,9 @@ module prs_wf_out_chk (
     input wire queue_valid
 );
 
+  // Disable iff samples rst_n on the clock, which the design flops use asynchronously.
+  /* verilator lint_off SYNCASYNCNET */
+
   // OUTPUT CREDIT
   a_queue_never_refuses :
   assert property (@(posedge clk) disable iff (!rst_n) !(queue_push && !queue_ready));
@@ -18,6 +21,8 @@ module prs_wf_out_chk (
   a_bypass_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       (rd_valid_s2 && !queue_push) |-> out_free && !queue_valid);
+
+  /* verilator lint_on SYNCASYNCNET */
 
 endmodule
 

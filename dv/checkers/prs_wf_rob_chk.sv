@@ -1,9 +1,11 @@
 // Bound checker of the weight fetch reorder buffer.
 module prs_wf_rob_chk #(
-    parameter integer SLOTS       = 16,
+    parameter integer SLOTS       = 32,
+    parameter integer FLIGHT      = 16,
     parameter integer BURST_BEATS = 16,
-    parameter integer SLOT_W      = 4,
-    parameter integer BEAT_W      = 4
+    parameter integer SLOT_W      = 5,
+    parameter integer BEAT_W      = 4,
+    parameter integer FLIGHT_W    = 5
 ) (
     input wire                         clk,
     input wire                         rst_n,
@@ -12,6 +14,8 @@ module prs_wf_rob_chk #(
     input wire [           SLOT_W-1:0] alloc_slot,
     input wire [            SLOTS-1:0] slot_busy,
     input wire [            SLOTS-1:0] slot_pend,
+    input wire [         FLIGHT_W-1:0] flight,
+    input wire                         flight_full,
     input wire [SLOTS*BURST_BEATS-1:0] beat_ready,
     input wire                         r_valid_s1,
     input wire [           SLOT_W-1:0] r_slot_s1,
@@ -25,6 +29,10 @@ module prs_wf_rob_chk #(
 );
 
   localparam integer ENTRY_W = SLOT_W + BEAT_W;
+  localparam [FLIGHT_W-1:0] FLIGHT_MAX = FLIGHT[FLIGHT_W-1:0];
+
+  // Disable iff samples rst_n on the clock, which the design flops use asynchronously.
+  /* verilator lint_off SYNCASYNCNET */
 
   // SLOT OWNERSHIP
   a_alloc_free_slot :
@@ -42,6 +50,26 @@ module prs_wf_rob_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       drain_go |-> slot_busy[drain_entry[ENTRY_W-1:BEAT_W]] && beat_ready[drain_entry]);
 
+  a_flush_frees_slots :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush |=> (slot_busy == {SLOTS{1'b0}}) && (beat_ready == {SLOTS * BURST_BEATS{1'b0}}));
+
+  // BURSTS IN FLIGHT
+  // Slots outnumber the bursts the port may hold, so the count alone limits
+  // the bursts in flight.
+  a_flight_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      {{(32 - FLIGHT_W) {1'b0}}, flight} == $countones(
+      slot_pend
+  ));
+
+  a_flight_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (flight <= FLIGHT_MAX) && (flight_full == (flight == FLIGHT_MAX)));
+
+  a_no_alloc_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !flight_full);
+
   // SINGLE-PORT BANKS
   a_skid_never_refuses :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -54,13 +82,17 @@ module prs_wf_rob_chk #(
   a_drain_needs_room :
   assert property (@(posedge clk) disable iff (!rst_n) drain_go |-> drain_room);
 
+  /* verilator lint_on SYNCASYNCNET */
+
 endmodule
 
 bind prs_wf_rob prs_wf_rob_chk #(
     .SLOTS      (SLOTS),
+    .FLIGHT     (FLIGHT),
     .BURST_BEATS(BURST_BEATS),
     .SLOT_W     (SLOT_W),
-    .BEAT_W     (BEAT_W)
+    .BEAT_W     (BEAT_W),
+    .FLIGHT_W   (FLIGHT_W)
 ) u_prs_wf_rob_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -69,6 +101,8 @@ bind prs_wf_rob prs_wf_rob_chk #(
     .alloc_slot   (prs_wf_alloc_slot),
     .slot_busy    (prs_wf_slot_busy),
     .slot_pend    (prs_wf_slot_pend),
+    .flight       (prs_wf_flight),
+    .flight_full  (prs_wf_flight_full),
     .beat_ready   (prs_wf_beat_ready),
     .r_valid_s1   (prs_wf_r_valid_s1),
     .r_slot_s1    (prs_wf_r_slot_s1),

@@ -1,6 +1,7 @@
 // Formal harness of the weight fetch: AXI read memory and one tracked beat.
 module prs_wf_formal #(
     parameter integer SLOTS       = 4,
+    parameter integer FLIGHT      = 2,
     parameter integer BURST_BEATS = 2,
     parameter integer IDS         = 2,
     parameter integer MAX_BEATS   = 6,
@@ -85,6 +86,7 @@ module prs_wf_formal #(
   prs_wf #(
       .ADDR_W     (ADDR_W),
       .SLOTS      (SLOTS),
+      .FLIGHT     (FLIGHT),
       .BURST_BEATS(BURST_BEATS),
       .IDS        (IDS),
       .DATA_W     (DATA_SEEN_W)
@@ -125,6 +127,9 @@ module prs_wf_formal #(
   reg [POS_W-1:0] received;
   reg [POS_W-1:0] emitted;
   reg track_seen;
+  reg [3:0] bursts;
+  reg reused;
+  reg [POS_W-1:0] reuse_base;
   reg [DATA_SEEN_W-1:0] track_data;
   reg [1:0] track_resp;
   wire ar_fire = m_arvalid && arready;
@@ -166,6 +171,8 @@ module prs_wf_formal #(
       received <= 0;
       emitted <= 0;
       track_seen <= 1'b0;
+      bursts <= 0;
+      reused <= 1'b0;
       for (i = 0; i < IDS; i = i + 1) begin
         r_beat[i]  <= 0;
         q_head[i]  <= 0;
@@ -176,6 +183,8 @@ module prs_wf_formal #(
       received <= 0;
       emitted <= 0;
       track_seen <= 1'b0;
+      bursts <= 0;
+      reused <= 1'b0;
       for (i = 0; i < IDS; i = i + 1) begin
         r_beat[i]  <= 0;
         q_head[i]  <= 0;
@@ -186,6 +195,11 @@ module prs_wf_formal #(
         q_len[ar_idx][(q_head[ar_idx]+q_count[ar_idx])%LAPS] <= m_arlen;
         q_base[ar_idx][(q_head[ar_idx]+q_count[ar_idx])%LAPS] <= issued;
         issued <= issued + m_arlen[POS_W-1:0] + 1'b1;
+        bursts <= bursts + (bursts != 4'd15);
+        if (bursts == SLOTS) begin
+          reused <= 1'b1;
+          reuse_base <= issued;
+        end
       end
       if (r_fire) begin
         received <= received + 1'b1;
@@ -224,7 +238,12 @@ module prs_wf_formal #(
   assert property (@(posedge clk)
       !(rst_n && idle) || (!m_arvalid && q_count[0] == 0 && q_count[1] == 0));
 
+  // SLOT REUSE
+  // The first beat of the first burst placed in a slot used before.
+  c_reused_slot_drained :
+  cover property (@(posedge clk) rst_n && !flush && reused && out_fire && emitted == reuse_base);
+
   a_outstanding_bound :
-  assert property (@(posedge clk) !rst_n || (q_count[0] + q_count[1] <= SLOTS));
+  assert property (@(posedge clk) !rst_n || (q_count[0] + q_count[1] <= FLIGHT));
 
 endmodule

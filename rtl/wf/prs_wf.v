@@ -36,7 +36,10 @@ module prs_wf (
   /* verilator lint_on UNUSEDPARAM */
 
   parameter integer ADDR_W = 40;
-  parameter integer SLOTS = PRS_WF_SLOTS;
+  parameter integer FLIGHT = PRS_WF_SLOTS;
+  // Beats waiting behind an older burst keep their slot, so there are twice as
+  // many slots as bursts in flight. 32 slots exactly fill the 256-word macros.
+  parameter integer SLOTS = 2 * PRS_WF_SLOTS;
   parameter integer BURST_BEATS = PRS_WF_BURST_BEATS;
   parameter integer IDS = PRS_WF_IDS;
   parameter integer DATA_W = PRS_BEAT_W;
@@ -107,6 +110,7 @@ module prs_wf (
   wire              prs_wf_alloc_job;
   wire              prs_wf_alloc_final;
   wire [ SLOTS-1:0] prs_wf_slot_busy;
+  wire              prs_wf_flight_full;
   wire [  ID_W-1:0] prs_wf_ar_id;
   wire [BEAT_W-1:0] prs_wf_ar_len;
 
@@ -129,6 +133,7 @@ module prs_wf (
       .prs_wf_job_addr   (prs_wf_job_addr),
       .prs_wf_job_len    (prs_wf_job_len),
       .prs_wf_slot_busy  (prs_wf_slot_busy),
+      .prs_wf_flight_full(prs_wf_flight_full),
       .prs_wf_alloc      (prs_wf_alloc),
       .prs_wf_alloc_slot (prs_wf_alloc_slot),
       .prs_wf_alloc_len  (prs_wf_alloc_len),
@@ -163,6 +168,7 @@ module prs_wf (
 
   prs_wf_rob #(
       .SLOTS      (SLOTS),
+      .FLIGHT     (FLIGHT),
       .BURST_BEATS(BURST_BEATS),
       .IDS        (IDS),
       .SLOT_W     (SLOT_W),
@@ -179,6 +185,7 @@ module prs_wf (
       .prs_wf_alloc_job  (prs_wf_alloc_job),
       .prs_wf_alloc_final(prs_wf_alloc_final),
       .prs_wf_slot_busy  (prs_wf_slot_busy),
+      .prs_wf_flight_full(prs_wf_flight_full),
       .prs_wf_pending    (prs_wf_pending),
       .prs_wf_r_valid    (m_axi_w_rvalid),
       .prs_wf_r_ready    (m_axi_w_rready),

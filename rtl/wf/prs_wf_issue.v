@@ -2,9 +2,9 @@
 module prs_wf_issue #(
     parameter integer ADDR_W      = 40,
     parameter integer LEN_W       = 32,
-    parameter integer SLOTS       = 16,
+    parameter integer SLOTS       = 32,
     parameter integer BURST_BEATS = 16,
-    parameter integer SLOT_W      = 4,
+    parameter integer SLOT_W      = 5,
     parameter integer BEAT_W      = 4,
     parameter integer ID_W        = 2
 ) (
@@ -22,6 +22,7 @@ module prs_wf_issue #(
 
     // REORDER SLOTS
     input  wire [ SLOTS-1:0] prs_wf_slot_busy,
+    input  wire              prs_wf_flight_full,
     output wire              prs_wf_alloc,
     output wire [SLOT_W-1:0] prs_wf_alloc_slot,
     output wire [BEAT_W-1:0] prs_wf_alloc_len,
@@ -74,10 +75,16 @@ module prs_wf_issue #(
   // ISSUE CONDITION
   wire prs_wf_ar_free = !prs_wf_ar_valid || prs_wf_ar_ready;
   wire prs_wf_issue = prs_wf_job_active && !prs_wf_flush_req
-      && !prs_wf_slot_busy[prs_wf_issue_slot] && prs_wf_ar_free;
+      && !prs_wf_slot_busy[prs_wf_issue_slot] && !prs_wf_flight_full && prs_wf_ar_free;
   wire prs_wf_job_done = prs_wf_issue && prs_wf_final_burst;
-  wire prs_wf_job_load = prs_wf_next_valid && (!prs_wf_job_active || prs_wf_job_done);
+  wire prs_wf_job_free = !prs_wf_job_active || prs_wf_job_done;
   wire prs_wf_cmd_take = prs_wf_cmd_valid && prs_wf_cmd_ready;
+
+  // A command is taken only while none waits, and it goes straight to the
+  // job registers when the job before it has issued its last burst.
+  wire prs_wf_cmd_direct = prs_wf_cmd_take && prs_wf_job_free;
+  wire prs_wf_job_load = (prs_wf_next_valid || prs_wf_cmd_direct) && prs_wf_job_free;
+  wire prs_wf_load_slot = prs_wf_next_valid ? prs_wf_next_slot : prs_wf_cmd_slot;
 
   assign prs_wf_alloc = prs_wf_issue;
   assign prs_wf_alloc_slot = prs_wf_issue_slot;
@@ -88,7 +95,8 @@ module prs_wf_issue #(
   // COMMAND QUEUE
   // One command waits behind the running job, so the next job's first burst
   // follows the current job's last burst without a gap.
-  wire prs_wf_next_valid_d = prs_wf_cmd_take || (prs_wf_next_valid && !prs_wf_job_load);
+  wire prs_wf_next_valid_d = (prs_wf_cmd_take && !prs_wf_cmd_direct)
+      || (prs_wf_next_valid && !prs_wf_job_load);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -125,9 +133,9 @@ module prs_wf_issue #(
     end else begin
       if (prs_wf_job_load) begin
         prs_wf_job_active <= 1'b1;
-        prs_wf_job_slot <= prs_wf_next_slot;
-        prs_wf_job_next_addr <= prs_wf_job_addr[prs_wf_next_slot*ADDR_W+:ADDR_W];
-        prs_wf_job_beats_left <= prs_wf_job_len[prs_wf_next_slot*LEN_W+BYTE_W+:BEATS_LEFT_W];
+        prs_wf_job_slot <= prs_wf_load_slot;
+        prs_wf_job_next_addr <= prs_wf_job_addr[prs_wf_load_slot*ADDR_W+:ADDR_W];
+        prs_wf_job_beats_left <= prs_wf_job_len[prs_wf_load_slot*LEN_W+BYTE_W+:BEATS_LEFT_W];
       end else if (prs_wf_job_done) begin
         prs_wf_job_active <= 1'b0;
       end else if (prs_wf_issue) begin

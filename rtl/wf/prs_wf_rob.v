@@ -1,14 +1,15 @@
 // Weight fetch reorder buffer: R beat placement, parity banks and drain read.
 module prs_wf_rob #(
-    parameter integer SLOTS       = 16,
+    parameter integer SLOTS       = 32,
+    parameter integer FLIGHT      = 16,
     parameter integer BURST_BEATS = 16,
     parameter integer IDS         = 4,
-    parameter integer SLOT_W      = 4,
+    parameter integer SLOT_W      = 5,
     parameter integer BEAT_W      = 4,
     parameter integer ID_W        = 2,
     parameter integer DATA_W      = 512,
-    parameter integer SKID_DEPTH  = 2,
-    parameter integer SKID_CNT_W  = 2
+    parameter integer SKID_DEPTH  = 3,
+    parameter integer SKID_CNT_W  = 3
 ) (
     input wire clk,
     input wire rst_n,
@@ -21,6 +22,7 @@ module prs_wf_rob #(
     input  wire              prs_wf_alloc_job,
     input  wire              prs_wf_alloc_final,
     output reg  [ SLOTS-1:0] prs_wf_slot_busy,
+    output wire              prs_wf_flight_full,
     output wire              prs_wf_pending,
 
     // READ DATA
@@ -46,6 +48,8 @@ module prs_wf_rob #(
   localparam integer BANK_AW = ENTRY_W - 1;
   localparam integer SKID_W = BANK_AW + DATA_W;
   localparam [SKID_CNT_W-1:0] SKID_FULL = SKID_DEPTH[SKID_CNT_W-1:0];
+  localparam integer FLIGHT_W = $clog2(FLIGHT + 1);
+  localparam [FLIGHT_W-1:0] FLIGHT_MAX = FLIGHT[FLIGHT_W-1:0];
 
   // SLOT TABLE
   reg [  SLOTS-1:0] prs_wf_slot_pend;
@@ -157,6 +161,8 @@ module prs_wf_rob #(
   // PARITY BANKS
   // The drain wins a bank conflict and the losing beat waits in its bank's
   // skid. A skid about to overflow wins instead, so no beat is ever dropped.
+  // Each press costs a drain cycle. Two-entry skids pressed on 2 to 3% of
+  // cycles when the port ran ahead of the drain, so the skids hold three.
   wire [1:0] prs_wf_bank_write;
   wire [1:0] prs_wf_bank_block;
   wire [BANK_AW-1:0] prs_wf_bank_waddr[0:1];
@@ -227,6 +233,26 @@ module prs_wf_rob #(
   assign prs_wf_rd_data_s2 = prs_wf_bank_rdata[prs_wf_rd_bank_s2];
   assign prs_wf_pending = |prs_wf_slot_pend;
 
+  // BURSTS IN FLIGHT
+  // A burst leaves the count when its last beat reaches s1, one cycle after
+  // the port, so the count never falls below the bursts open on the port.
+  reg  [FLIGHT_W-1:0] prs_wf_flight;
+  wire                prs_wf_r_done_s1 = prs_wf_r_valid_s1 && prs_wf_r_end_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prs_wf_flight <= {FLIGHT_W{1'b0}};
+    end else if (prs_wf_flush) begin
+      prs_wf_flight <= {FLIGHT_W{1'b0}};
+    end else if (prs_wf_alloc && !prs_wf_r_done_s1) begin
+      prs_wf_flight <= prs_wf_flight + 1'b1;
+    end else if (!prs_wf_alloc && prs_wf_r_done_s1) begin
+      prs_wf_flight <= prs_wf_flight - 1'b1;
+    end
+  end
+
+  assign prs_wf_flight_full = (prs_wf_flight == FLIGHT_MAX);
+
   // SLOT AND BEAT BOOKKEEPING
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -246,7 +272,7 @@ module prs_wf_rob #(
         prs_wf_slot_busy[prs_wf_alloc_slot] <= 1'b1;
         prs_wf_slot_pend[prs_wf_alloc_slot] <= 1'b1;
       end
-      if (prs_wf_r_valid_s1 && prs_wf_r_end_s1) begin
+      if (prs_wf_r_done_s1) begin
         prs_wf_slot_pend[prs_wf_r_slot_s1] <= 1'b0;
       end
       if (prs_wf_bank_write[0]) begin

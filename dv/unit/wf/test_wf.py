@@ -9,7 +9,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, Timer
 BEAT_BYTES = 64
 BURST_BEATS = 16
 BOUNDARY = BURST_BEATS * BEAT_BYTES
-SLOTS = 16
+FLIGHT = 16
 IDS = 4
 JI_W = 309
 JI_W_ADDR = 45
@@ -38,10 +38,11 @@ class Env:
     """AXI read memory, command driver and beat checker, stepped once per cycle."""
 
     def __init__(self, dut, seed, latency=180, withhold=0.0, ar_stall=0.0,
-                 drain_stall=0.0, order="interleave"):
+                 drain_stall=0.0, order="interleave", spread=0):
         self.dut = dut
         self.rng = random.Random(seed)
         self.latency = latency
+        self.spread = spread
         self.withhold = withhold
         self.ar_stall = ar_stall
         self.drain_stall = drain_stall
@@ -62,6 +63,7 @@ class Env:
     def clear_traffic(self):
         self.queues = {i: [] for i in range(IDS)}
         self.current = None
+        self.last_parity = 0
         self.outstanding = 0
         self.ar_count = 0
         self.commands = []
@@ -198,9 +200,11 @@ class Env:
         if arid != self.ar_count % IDS:
             self.error(f"AR ID {arid}, round robin expects {self.ar_count % IDS}")
         self.outstanding += 1
-        if self.outstanding > SLOTS:
+        if self.outstanding > FLIGHT:
             self.error(f"{self.outstanding} bursts outstanding")
-        burst = Burst(self.ar_count, arid, addr, arlen + 1, self.cycle + self.latency)
+        # ID i answers spread * i cycles later than ID 0, so bursts come back out of order
+        ready_at = self.cycle + self.latency + self.spread * arid
+        burst = Burst(self.ar_count, arid, addr, arlen + 1, ready_at)
         self.queues[arid].append(burst)
         self.ar_log.append((self.cycle, addr, arlen + 1))
         self.ar_count += 1
@@ -209,12 +213,19 @@ class Env:
         d = self.dut
         heads = [q[0] for q in self.queues.values() if q]
         ready_heads = [b for b in heads if b.ready_at <= self.cycle]
-        if heads and not ready_heads and self.r_cycles:
+        if not ready_heads and self.r_cycles:
             self.starved.append(self.cycle)
         burst = None
         if ready_heads and self.rng.random() >= self.withhold:
             if self.order == "interleave":
                 burst = self.rng.choice(ready_heads)
+            elif self.order == "same_bank":
+                # Beats for the bank whose skid holds most, so that skid fills and presses
+                rob = self.dut.u_rob
+                counts = [int(rob.g_bank[bank].skid_count.value) for bank in (0, 1)]
+                want = int(counts[1] > counts[0]) if any(counts) else self.last_parity
+                same = [b for b in ready_heads if (b.next % 2) == want]
+                burst = self.rng.choice(same or ready_heads)
             elif self.order == "burst":
                 if self.current is not None and self.current in ready_heads:
                     burst = self.current
@@ -237,6 +248,7 @@ class Env:
         d.m_axi_w_rdata.value = beat_data(addr)
         d.m_axi_w_rresp.value = SLVERR if addr in self.slverr else OKAY
         d.m_axi_w_rlast.value = int(last)
+        self.last_parity = burst.next % 2
         self.r_cycles.append(self.cycle)
         burst.next += 1
         self.current = None if last else burst
@@ -360,7 +372,23 @@ async def test_random_interleave_stalls_errors(dut):
     await finish(env)
     dut._log.info(f"bank conflicts: {counts['deferred']} beats deferred to the skid, "
                   f"{counts['press']} drain reads held by a pressing skid")
-    assert counts["deferred"] > 0 and counts["press"] > 0, f"bank conflict paths not reached {counts}"
+    assert counts["deferred"] > 0, f"no beat deferred to a skid {counts}"
+
+
+@cocotb.test()
+async def test_skid_press(dut):
+    rng = random.Random(SEED + 17)
+    env = await start(dut, latency=60, order="same_bank", spread=8)
+    jobs = [random_job(rng, 300) for _ in range(16)]
+    for addr, length in jobs:
+        env.slverr.add(addr + rng.randrange(length // BEAT_BYTES) * BEAT_BYTES)
+    counts = {"press": 0, "deferred": 0}
+    cocotb.start_soon(count_bank_events(dut, counts))
+    await run_jobs(env, jobs)
+    await finish(env)
+    dut._log.info(f"same-bank runs: {counts['deferred']} beats deferred to the skid, "
+                  f"{counts['press']} drain reads held by a pressing skid")
+    assert counts["press"] > 0, f"no skid pressed {counts}"
 
 
 @cocotb.test()
@@ -383,7 +411,7 @@ async def test_slverr_with_fifteen_in_flight(dut):
     while not env.done():
         await FallingEdge(dut.clk)
         peak = max(peak, env.outstanding)
-    assert peak == SLOTS, f"peak outstanding {peak}"
+    assert peak == FLIGHT, f"peak outstanding {peak}"
     await finish(env)
 
 
@@ -440,14 +468,19 @@ async def test_port_occupancy_latency_180(dut):
     env.push_job(0, 0x800000, beats * BEAT_BYTES)
     await finish(env)
     dut._log.info(f"in order, no stalls: {occupancy(env)}")
-    assert len(env.starved) == 0, f"{len(env.starved)} engine-caused idle cycles"
+    assert engine_idle(env) == 0, f"{engine_idle(env)} engine-caused idle cycles"
+
+
+def engine_idle(env):
+    """Cycles between the first and last R beat on which no burst was due."""
+    return sum(1 for cycle in env.starved if cycle < env.r_cycles[-1])
 
 
 def occupancy(env):
     first, last = env.r_cycles[0], env.r_cycles[-1]
     span = last - first + 1
     return (f"R busy {len(env.r_cycles)} of {span} cycles ({100 * len(env.r_cycles) / span:.2f}%), "
-            f"{len(env.starved)} cycles with no burst due")
+            f"{engine_idle(env)} cycles with no burst due")
 
 
 @cocotb.test()
@@ -456,14 +489,37 @@ async def test_port_occupancy_withheld(dut):
     env.push_job(0, 0x900000, 2048 * BEAT_BYTES)
     await finish(env)
     dut._log.info(f"in order, RVALID withheld on 10% of cycles: {occupancy(env)}")
-    assert len(env.starved) == 0, f"{len(env.starved)} engine-caused idle cycles"
+    assert engine_idle(env) == 0, f"{engine_idle(env)} engine-caused idle cycles"
 
 
 @cocotb.test()
 async def test_port_occupancy_interleaved(dut):
-    # Beat-by-beat interleaving delays the oldest burst, so the in-order drain
-    # frees slots later. The figure is reported, and the data is checked.
     env = await start(dut, latency=180, order="interleave", withhold=0.1)
     env.push_job(0, 0xA00000, 2048 * BEAT_BYTES)
     await finish(env)
     dut._log.info(f"interleaved, RVALID withheld on 10% of cycles: {occupancy(env)}")
+    assert engine_idle(env) == 0, f"{engine_idle(env)} engine-caused idle cycles"
+
+
+async def watch_slots(dut, peak):
+    rob = dut.u_rob
+    while True:
+        await FallingEdge(dut.clk)
+        if str(dut.rst_n.value) == "1":
+            peak[0] = max(peak[0], bin(int(rob.prs_wf_slot_busy.value)).count("1"))
+
+
+@cocotb.test()
+async def test_port_idle_reordered(dut):
+    # The port case of the top-level test: ID i answers 8 * i cycles late,
+    # beats of ready IDs interleave at random and RVALID is withheld on 10% of
+    # cycles. Beats that wait behind an older burst must not stop the next AR.
+    env = await start(dut, latency=180, order="interleave", withhold=0.1, spread=8)
+    peak = [0]
+    cocotb.start_soon(watch_slots(dut, peak))
+    env.push_job(0, 0xB00000, 13108 * BEAT_BYTES)
+    await finish(env, limit=400000)
+    dut._log.info(f"reordered, ID spread 8, RVALID withheld on 10% of cycles: {occupancy(env)}, "
+                  f"peak {peak[0]} slots busy")
+    assert engine_idle(env) == 0, f"{engine_idle(env)} engine-caused idle cycles"
+    assert peak[0] > FLIGHT, f"no beats waited beyond the bursts in flight (peak {peak[0]} slots)"
