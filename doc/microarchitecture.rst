@@ -320,6 +320,11 @@ leaves out the bank skid timing, which the cycle model of the tile buffer
 covers for the same bank structure, and the data values, which it tracks as
 beat identities.
 
+The bounded proof under ``make formal`` checks the RTL in the same
+configuration to depth 17. Its cover task (``make -C formal/wf cover``) first
+drains a beat from a reused slot at step 19, so the proof stops short of slot
+reuse, which the model and the simulations reach.
+
 The tile buffer model explores 16,033 states under ``make model``. It leaves
 out flush and reset.
 
