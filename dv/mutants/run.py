@@ -85,18 +85,41 @@ def judge(work, log):
     return "survived"
 
 
-def run(row, work_root, timeout, top_gate, top_build_jobs):
-    work = work_root / row["id"]
+def plant(row, work):
+    """Copies the tree and applies the row. Returns a note, or None when the line is gone."""
     copy_tree(work)
     path = work / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     index = locate(lines, row)
     if index is None:
-        return "line gone", ""
+        return None
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
-    moved = "" if index + 1 == int(row["line"]) else f"found at line {index + 1}"
+    return "" if index + 1 == int(row["line"]) else f"found at line {index + 1}"
+
+
+def prove(row, work_root, timeout):
+    """Runs the row's eqy setup in dv/mutants/eqy against the product RTL."""
+    setup = Path(__file__).with_name("eqy") / f"{row['id']}.eqy"
+    if not setup.is_file():
+        return "no eqy setup", ""
+    work = work_root / row["id"]
+    moved = plant(row, work)
+    if moved is None:
+        return "line gone", ""
+    config = work / f"{row['id']}.eqy"
+    config.write_text(setup.read_text().replace("{gold}", str(ROOT)).replace("{gate}", str(work)))
+    log, _ = watch(["eqy", "-f", "-j2", config.name], work, dict(os.environ), timeout, stop_early=False)
+    (work / "eqy.log").write_text(log)
+    return ("proved equivalent" if "DONE (PASS, rc=0)" in log else "not proved"), moved
+
+
+def run(row, work_root, timeout, top_gate, top_build_jobs):
+    work = work_root / row["id"]
+    moved = plant(row, work)
+    if moved is None:
+        return "line gone", ""
 
     test_dir, _, test_filter = row["test"].partition(":")
     command = ["make", "-C", test_dir]
@@ -119,7 +142,7 @@ def run(row, work_root, timeout, top_gate, top_build_jobs):
     return stopped or judge(work, log), moved
 
 
-def watch(command, work, env, timeout):
+def watch(command, work, env, timeout, stop_early=True):
     """Runs the test and stops it at the first failure it reports.
 
     A killed row needs one failing test only, so the rest of its testbench is
@@ -138,7 +161,7 @@ def watch(command, work, env, timeout):
     lines, stopped = [], None
     for line in process.stdout:
         lines.append(line)
-        if not stopped and (FAILED.search(line) or "Assertion failed" in line):
+        if stop_early and not stopped and (FAILED.search(line) or "Assertion failed" in line):
             stopped = "killed"
             stop(process)
     process.wait()
@@ -164,6 +187,8 @@ def main():
     parser.add_argument("--list", action="store_true", help="print id:unit of the selected rows and stop")
     parser.add_argument("--report", action="store_true",
                         help="compare the outcomes already recorded under --work with the table")
+    parser.add_argument("--prove", action="store_true",
+                        help="run the eqy proof of every selected row that expects equivalent")
     parser.add_argument("--work", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--jobs", type=int, default=4)
@@ -186,6 +211,13 @@ def main():
         return 1
 
     work_root = Path(args.work).resolve()
+    if args.prove:
+        rows = [row for row in rows if row["expect"] == "equivalent"]
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            proofs = list(pool.map(lambda row: prove(row, work_root, args.timeout), rows))
+        for row, (result, note) in zip(rows, proofs):
+            print(f"{row['id']} {row['unit']:4} {result}" + (f" ({note})" if note else ""))
+        return 0 if all(result == "proved equivalent" for result, _ in proofs) else 1
     if args.report:
         outcomes = []
         for row in rows:
