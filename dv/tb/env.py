@@ -543,10 +543,13 @@ class Testbench:
             for t in range(d.batch):
                 raw = self.mem.read((d.y_addr + t * d.y_stride) % 2 ** ADDR_W, 2 * rows)
                 y[t] = np.frombuffer(raw, dtype="<u2")
-            scales = weights.scales if weights.scale_mode == st.SCALE_TENSOR else weights.scales[:rows]
-            sub = st.WeightSet(rows, weights.k, weights.packing, weights.scale_mode, weights.trits[:rows], scales)
-            reference = rf.reference_outputs(sub, [t.q for t in outcome.quant], [float(t.scale) for t in outcome.quant])
+            reference = rf.reference_outputs(weights.head(rows), [t.q for t in outcome.quant],
+                                             [float(t.scale) for t in outcome.quant])
             bad = rf.ulp_violations(y, reference)
+            if len(bad):
+                t, n = bad[0]
+                self.log.error("job %d output t=%d n=%d: seen %#06x, float64 %r", outcome.index, t, n,
+                               int(y[t, n]), float(reference[t, n]))
             assert len(bad) == 0, f"job {outcome.index}: {len(bad)} outputs more than one ulp from float64"
 
     async def clear_irq(self):

@@ -21,37 +21,8 @@ BOTH = jb.FLAG_IRQ | jb.FLAG_AFFINE | jb.FLAG_RESIDUALS
 ONE = 0x3F80
 
 
-class BuildRBench(Testbench):
-    """The top-level testbench with the float64 reference taking offsets and residuals."""
-
-    def check_reference(self, outcomes, images):
-        by_tag = {}
-        for image in images:
-            by_tag.setdefault(image.desc.tag, image)
-        for outcome in outcomes:
-            if outcome.desc is None or not outcome.blocks:
-                continue
-            image = by_tag.get(outcome.desc.tag)
-            if image is None:
-                continue
-            d = outcome.desc
-            rows = sum(b.rows for b in outcome.blocks)
-            y = np.zeros((d.batch, rows), dtype=np.uint16)
-            for t in range(d.batch):
-                raw = self.mem.read((d.y_addr + t * d.y_stride) % 2 ** ADDR_W, 2 * rows)
-                y[t] = np.frombuffer(raw, dtype="<u2")
-            reference = rf.reference_outputs(image.weights.head(rows), [t.q for t in outcome.quant],
-                                             [float(t.scale) for t in outcome.quant])
-            bad = rf.ulp_violations(y, reference)
-            if len(bad):
-                t, n = bad[0]
-                self.log.error("job %d output t=%d n=%d: seen %#06x, float64 %r", outcome.index, t, n,
-                               int(y[t, n]), float(reference[t, n]))
-            assert len(bad) == 0, f"job {outcome.index}: {len(bad)} outputs more than one ulp from float64"
-
-
 async def start(dut, seed, slots=RING_SLOTS, **kwargs):
-    tb = BuildRBench(dut, seed, **kwargs)
+    tb = Testbench(dut, seed, **kwargs)
     assert tb.config.build_r == 1, "these tests need the block built with BUILD_R = 1"
     await tb.reset()
     await tb.setup_ring(RING_BASE, slots)
