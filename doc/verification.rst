@@ -178,236 +178,332 @@ the only cover points measured.
 Planted test bugs
 -----------------
 
-The planted test bugs are deliberate one-line faults in the RTL, kept in
-``dv/mutants/mutants.tsv`` as old text, new text and the test that must catch
-them. ``make mutants`` runs ``dv/mutants/run.py``, which applies each row to a
-copy of the tree under ``build/mutants/<id>`` and runs the row's test in that
-copy. The product RTL is never changed. A row is killed when its test fails,
-through a scoreboard check, a bound assertion or the testbench's cycle
-watchdog. A build error or a wall-clock time-out is not a kill. The rows of
-``seq`` and ``tbl`` name a top-level test, so each of them rebuilds the whole
-top.
+The planted test bugs are deliberate one-line faults in the RTL. They are
+kept in ``dv/mutants/mutants.tsv`` with the old text, the new text, the test
+that must catch them and the expected outcome. ``dv/mutants/run.py`` applies
+a row to a copy of the tree (``build/mutants/<row>``) and runs the row's test
+in that copy, so the product RTL never changes. A row is killed when its test
+fails through a scoreboard check, a bound assertion or the testbench's cycle
+watchdog. The runner stops the test at its first failure, so only a survivor
+runs its whole testbench. A build error, a wall-clock time-out and a line
+that cannot be found are not kills.
 
-The rows of the units with their own testbench were run with ``--units wf dec
-act lut dq --jobs 2``. The ``seq`` and ``tbl`` rows were run on copies made the
-same way, first against the row's test and, where that missed, against the
-other top-level tests in the same build, without the ``test_target_*``,
-``test_port_*`` and ``test_long_*`` tests. Rows marked "not run yet" have no
-result. No row left the table, because every row that ran built and every line
-was found.
+The runner finds a row by its old text. The recorded line is changed when it
+still holds that text. Otherwise the text must occur exactly once in the
+file, and a row whose text is gone or repeated is reported as "line gone".
+Note that many rows repeat a reset assignment that a flush branch also makes,
+so a shift by exactly the distance between two copies would go unnoticed.
 
-.. list-table:: ``make mutants``
+The ``expect`` column holds ``killed``, ``survives`` (a listed survivor, with
+its reason) or ``equivalent`` (proved, with the proof named in the reason).
+A run fails when any outcome differs from it, in either direction, so the
+table is updated whenever a row changes its outcome.
+
+``make test`` runs the rows whose test is a unit testbench (``wf``, ``dec``,
+``act``, ``lut`` and ``dq``, 20 rows), each after its unit's testbench has
+passed in the same run. The ten rows of ``seq`` and ``tbl`` name a top-level
+test, so each needs a whole-block model of its own, and they run in
+``make mutants`` outside CI. Each of them builds the whole block (about 5
+CPU-minutes at 96 lanes) before its test, so the ten rows would about double
+the test step's CPU time, which the two-core budget does not leave room for.
+Run one after the other on the development machine while it was shared with
+other jobs, they took 66 minutes.
+
+The whole table was run with ``dv/mutants/run.py`` on copies of the committed
+tree, the unit rows two at a time and the ``seq`` and ``tbl`` rows one at a
+time. Later edits moved the lines of M05, M06, M09, M13, M16, M20, M21 and
+M28 to other copies of repeated text, so their recorded lines were updated,
+and the ``wf`` and ``lut`` rows among them were run again with the same
+outcomes.
+
+.. list-table:: ``dv/mutants/run.py``, every row
    :header-rows: 1
 
    * - Row
      - Unit
      - Kind
+     - Test
+     - Runs in
      - Outcome
-     - Catching test
+     - Expected
    * - M01
      - ``seq``
      - control
-     - killed
      - ``dv/tb:test_gemv_two_bit_2048``
+     - ``make mutants``
+     - killed
+     - killed
    * - M02
      - ``wf``
      - control
-     - killed
      - ``dv/unit/wf``
+     - CI
+     - killed
+     - killed
    * - M03
      - ``dec``
      - control
-     - killed
      - ``dv/unit/dec``
+     - CI
+     - killed
+     - killed
    * - M04
      - ``act``
      - control
-     - killed
      - ``dv/unit/act``
+     - CI
+     - killed
+     - killed
    * - M05
      - ``tbl``
      - control
-     - survived, equivalent by argument
-     - none
+     - ``dv/tb:test_gemv_two_bit_2048``
+     - ``make mutants``
+     - survived
+     - equivalent
    * - M06
      - ``lut``
      - control
-     - killed
      - ``dv/unit/lut``
+     - CI
+     - killed
+     - killed
    * - M07
      - ``dq``
      - control
-     - killed
      - ``dv/unit/dq``
+     - CI
+     - killed
+     - killed
    * - M08
      - ``seq``
      - control
-     - killed
      - ``dv/tb:test_k_range``
+     - ``make mutants``
+     - killed
+     - killed
    * - M09
      - ``wf``
      - control
-     - killed
      - ``dv/unit/wf``
+     - CI
+     - killed
+     - killed
    * - M10
      - ``dec``
      - control
-     - killed
      - ``dv/unit/dec``
+     - CI
+     - killed
+     - killed
    * - M11
      - ``act``
      - control
-     - survived, equivalent at the status port by argument
-     - none
+     - ``dv/unit/act``
+     - CI
+     - survived
+     - survives
    * - M12
      - ``tbl``
      - control
-     - survived, equivalent by argument
      - ``dv/tb:test_gemv_two_bit_2048``
+     - ``make mutants``
+     - survived
+     - equivalent
    * - M13
      - ``lut``
      - control
-     - killed
      - ``dv/unit/lut``
+     - CI
+     - killed
+     - killed
    * - M14
      - ``dq``
      - control
-     - killed
      - ``dv/unit/dq``
+     - CI
+     - killed
+     - killed
    * - M15
      - ``seq``
      - control
-     - killed
      - ``dv/tb:test_error_ring_access``
+     - ``make mutants``
+     - killed
+     - killed
    * - M16
      - ``seq``
      - datapath
-     - killed
      - ``dv/tb:test_gemv_two_bit_2048``
+     - ``make mutants``
+     - killed
+     - killed
    * - M17
      - ``wf``
      - datapath
-     - killed
      - ``dv/unit/wf``
+     - CI
+     - killed
+     - killed
    * - M18
      - ``dec``
      - datapath
-     - killed
      - ``dv/unit/dec``
+     - CI
+     - killed
+     - killed
    * - M19
      - ``act``
      - datapath
-     - killed
      - ``dv/unit/act``
+     - CI
+     - killed
+     - killed
    * - M20
      - ``tbl``
      - datapath
-     - survived, equivalent by argument
      - ``dv/tb:test_gemv_two_bit_2048``
+     - ``make mutants``
+     - survived
+     - survives
    * - M21
      - ``lut``
      - datapath
-     - killed
      - ``dv/unit/lut``
+     - CI
+     - killed
+     - killed
    * - M22
      - ``dq``
      - datapath
-     - survived, equivalent by argument
-     - none
+     - ``dv/unit/dq``
+     - CI
+     - survived
+     - survives
    * - M23
      - ``seq``
      - datapath
-     - killed
      - ``dv/tb:test_error_descriptor_field``
+     - ``make mutants``
+     - killed
+     - killed
    * - M24
      - ``wf``
      - datapath
-     - killed
      - ``dv/unit/wf``
+     - CI
+     - killed
+     - killed
    * - M25
      - ``dec``
      - datapath
-     - killed
      - ``dv/unit/dec``
+     - CI
+     - killed
+     - killed
    * - M26
      - ``act``
      - datapath
-     - killed
      - ``dv/unit/act``
+     - CI
+     - killed
+     - killed
    * - M27
      - ``tbl``
      - datapath
-     - not run yet
      - ``dv/tb:test_gemv_two_bit_2048``
+     - ``make mutants``
+     - killed
+     - killed
    * - M28
      - ``lut``
      - datapath
+     - ``dv/unit/lut``
+     - CI
      - survived
-     - none
+     - survives
    * - M29
      - ``dq``
      - datapath
-     - killed
      - ``dv/unit/dq``
+     - CI
+     - killed
+     - killed
    * - M30
      - ``seq``
      - datapath
-     - not run yet
      - ``dv/tb:test_gemv_two_bit_2048``
+     - ``make mutants``
+     - killed
+     - killed
+Of the 30 rows, 24 are killed. M05 and M12 survive simulation and are proved
+equivalent with eqy. M11, M20, M22 and M28 survive and are argued equivalent
+without a proof. Every row built and every line was found. No row is waived,
+so under the sign-off rule the four unproved survivors still count against
+the table.
 
-
-Four rows were caught only after a change to the test side.
-``test_gemv_two_bit_2048`` runs a single job, so it never has a second row
-block waiting to commit, and it hung on a register read that never returned.
+Four rows were caught only after a change to the test side, because
+``test_gemv_two_bit_2048`` runs a single job and never has a second row block
+waiting to commit:
 
 - M08 lets a second commit out before dequantize reports the first one.
   ``test_k_range`` queues five jobs, and ``a_commit_in_order`` in
   ``prs_dq_chk`` fails.
-- M15 swaps the record and halt states after an error. ``test_error_ring_access``
-  fails a completion record write, and the testbench's watchdog sees no
-  interrupt.
+- M15 swaps the record and halt states after an error.
+  ``test_error_ring_access`` fails a completion record write, and the
+  watchdog sees no interrupt.
 - M23 sets the upper bits of the location that the descriptor check reports.
-  ``test_gemv_two_bit_2048`` has no descriptor error, and
   ``test_error_descriptor_field`` finds the completion record differing from
   the model.
 - M16 inverts the reset test of the register read channel, so no read
-  response ever leaves. The testbench waited on the AXI4-Lite master without a
-  bound. ``read_reg`` and ``write_reg`` in ``dv/tb/env.py`` now fail after
-  2,000 cycles, so the row's test fails on its first register read.
+  response leaves. ``read_reg`` and ``write_reg`` fail after 2,000 cycles, so
+  the row's test fails on its first register read.
 
-The rows marked equivalent cannot change any port of the top:
+Survivors and equivalence proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- M05 sets ``prs_tbl_done_s4`` in reset. The register is read only together
-  with ``prs_tbl_group_valid_s4``, which is false until ``prs_tbl_left_s4`` is
-  loaded from stage 3, and that load also loads ``prs_tbl_done_s4``. The row
-  passed ``test_gemv_two_bit_2048`` and 34 other top-level tests.
-- M12 sets ``prs_tbl_cmd_last_token`` in reset. It is read only when the held
-  command is loaded, which needs ``prs_tbl_cmd_full``, and that is set only by
-  the accept that also loads ``prs_tbl_cmd_last_token``.
+eqy cuts both designs at every net that has the same name on both sides and
+proves each partition on its own. A register that differs only in states
+where nobody reads it therefore shows up as a difference in its own
+partition. For M05 and M12 we left the mutated register, and the nets that
+qualify its readers, unmatched, and gave the partitions that then hold them
+to PDR (``abc pdr`` through SymbiYosys), which finds the inductive invariant
+by itself. eqy's SAT strategy proves the other partitions. The setups are in
+``dv/mutants/eqy``, and ``dv/mutants/run.py --prove`` repeats them. Both
+proofs hold for ``prs_tbl`` at its default parameters (build D, 96 lanes).
+As a check that the setup can fail, the M05 setup with the killed row M27
+planted in ``prs_tbl_entries`` instead was run too, and eqy failed it.
+
+- M05 sets ``prs_tbl_done_s4`` in reset. It is read only with
+  ``prs_tbl_group_valid_s4``, which stays false until the load from stage 3
+  that also loads ``prs_tbl_done_s4``. Proved with ``prs_tbl_done_s4``,
+  ``prs_tbl_left_s4`` and the group valid and last nets unmatched.
+- M12 sets ``prs_tbl_cmd_last_token`` in reset. It is read only when the
+  held command is loaded, which needs ``prs_tbl_cmd_full``, and only the
+  accept that loads the token sets that flag. Proved with the token, the
+  full flag, its next value and the load unmatched.
 - M20 sets ``prs_tbl_chunk_s0`` to all ones at a flush, which also clears
-  ``prs_tbl_active_s0``. Every use of the chunk index is qualified by
-  ``prs_tbl_issue_s0``, which needs ``prs_tbl_active_s0``, and the command load
-  that sets it again also clears the chunk index.
-- M11 loads ``prs_act_st_slot``, ``prs_act_st_code`` and ``prs_act_st_loc`` on
-  cycles where ``prs_act_st_valid`` stays low. In every cycle with
-  ``prs_act_st_valid`` high the fields carry the same values as before, and
-  the only reader (``prs_seq_job``) samples them with ``prs_act_st_valid``.
-  The unit ports do differ while the status is not valid. An eqy run on
-  ``prs_act_absmax`` with the three fields masked by ``prs_act_st_valid`` did
-  not prove the masked outputs, because eqy cuts the design at the matched
-  ``prs_act_st_valid`` register and loses its link to the load condition. The
-  equivalence rests on the argument above.
+  ``prs_tbl_active_s0``, and every use of the chunk index is qualified by
+  ``prs_tbl_issue_s0``. eqy with the chunk index and the active flag
+  unmatched did not prove it, because the slice chunk, address and remainder
+  nets computed from the index differ while the stage is idle and are
+  partition boundaries. A proof needs them unmatched too, which we have not
+  run.
+- M11 loads ``prs_act_st_slot``, ``prs_act_st_code`` and ``prs_act_st_loc``
+  on cycles where ``prs_act_st_valid`` stays low. In every cycle with the
+  valid high the fields carry the same values, and the only reader
+  (``prs_seq_job``) samples them with it. An earlier eqy run on
+  ``prs_act_absmax`` with the fields masked by the valid did not prove it,
+  because eqy cuts the design at the matched valid register and loses its
+  link to the load condition. It was not run again with that register
+  unmatched.
 - M22 gives a zero product an all-ones exponent. Every reader of a
-  ``prs_dq_fmul`` result is either another ``prs_dq_fmul``, whose zero test
-  looks at the significand product only, or ``prs_dq_bf16``, which tests zero
-  on the significand only. The exponent of a zero therefore never reaches an
-  output. This was not run through eqy.
-
-None of the equivalent rows has an eqy or mcy proof yet, so under the sign-off
-rule they still count as survivors, and none is waived.
-
-M28 is a survivor. It sets the fraction bits of a group value in
-``prs_lut_acc``, which are ``FRAC_W`` = 0 bits wide in build D, so build D is
-unchanged. In build R the fault adds to every group partial sum, but no array
-test runs build R yet. It needs a build R case in ``dv/unit/lut`` or at the
-top.
+  ``prs_dq_fmul`` result is another ``prs_dq_fmul``, whose zero test looks at
+  the significand product only, or ``prs_dq_bf16``, which tests zero on the
+  significand only. A proof needs ``prs_dq`` with the product pipeline
+  registers of every ``prs_dq_fmul`` unmatched, which we have not run.
+- M28 sets the fraction fill bits of a direct group value in
+  ``prs_lut_acc``. Since build R gained the correction entries, that line is
+  in the integer branch, which ``prs_lut`` builds only without corrections,
+  that is in build D, where ``FRAC_W`` = 0 and the fill is empty. The row is
+  therefore argued equivalent in both builds. It was not run through eqy.
