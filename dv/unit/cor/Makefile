@@ -32,7 +32,9 @@ COCOTB_TEST_MODULES := test_cor
 EXTRA_ARGS += +incdir+$(REPO)/rtl/include
 EXTRA_ARGS += -GLANES=$(LANES)
 EXTRA_ARGS += --assert --x-assign unique --x-initial unique
-EXTRA_ARGS += -Wno-fatal -Wno-lint -Wno-style
+# make lint runs Verilator -Wall on these files, so the simulation build leaves
+# lint and style warnings to it.
+EXTRA_ARGS += -Wno-lint -Wno-style
 BUILD_ARGS += $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(shell nproc))
 COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
 export COCOTB_RANDOM_SEED := $(SEED)
