@@ -36,10 +36,10 @@ module prs_wf (
   /* verilator lint_on UNUSEDPARAM */
 
   parameter integer ADDR_W = 40;
-  parameter integer FLIGHT = PRS_WF_SLOTS;
+  parameter integer FLIGHT = PRS_WF_FLIGHT;
   // Beats waiting behind an older burst keep their slot, so there are twice as
   // many slots as bursts in flight. 32 slots exactly fill the 256-word macros.
-  parameter integer SLOTS = 2 * PRS_WF_SLOTS;
+  parameter integer SLOTS = PRS_WF_SLOTS;
   parameter integer BURST_BEATS = PRS_WF_BURST_BEATS;
   parameter integer IDS = PRS_WF_IDS;
   parameter integer DATA_W = PRS_BEAT_W;
