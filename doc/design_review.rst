@@ -53,14 +53,14 @@ repository, or says that none does yet.
      - high
      - Any K from 128 to 32,768. Rows pad to a whole group, q is forced to
        zero past K, the last scale group may be short.
-     - ``test_k_range`` (K = 128, 129, 1,000, 2,000, 16,448); K = 32,768 only under ``PRS_LONG=1``
+     - ``test_k_range`` (K = 128, 129, 1,000, 2,000, 16,448) and ``test_k_ends_two_bit``, ``test_k_ends_five_trit``, ``test_k_ends_three_of_four`` (K = 128, 129, 383, 384, 385, 2,000, 2,048, 16,448 and 32,768 in each packing)
    * - DR-06
      - A job with B * K = 65,536 aborted by an illegal byte never freed its
        scratchpad space, so the next job waited forever.
      - high
      - An error drains the issued AXI traffic and then clears every unit's
        control state before the error record is written.
-     - ``test_error_abort_frees_scratchpad``
+     - ``test_error_abort_frees_scratchpad``, and the error tests of ``test_errors.py``, each followed by a job that must complete. A B * K = 65,536 job after every descriptor-field abort runs only under ``PRS_LONG=1`` (``test_long_error_fields_full``).
    * - DR-07
      - SLVERR on the last write response of job j arrived after job j + 1
        had written outputs.
@@ -83,20 +83,20 @@ repository, or says that none does yet.
      - Every tile goes through the tile buffer with the first pass following
        the writer. The target stands and the measured figure is reported
        with the engine-caused idle count.
-     - ``test_target_port_busy`` and ``test_port_engine_idle``, both failing and listed as known issues
+     - ``test_port_engine_idle`` (no engine-caused idle after the first beat, in order and with IDs reordered) and ``test_target_port_busy`` (88.5 %, listed as a known issue)
    * - DR-10
      - The LANES = 24 layout was near 48,000 cells plus an enable mux on
        every table flop.
      - medium
      - Table banks are clock-gated per lane and bank.
-     - ``make synth`` cell report at LANES = 96. LANES = 24 has only unit-level synthesis of the array so far.
+     - ``make synth`` cell reports at LANES = 96 and LANES = 24 (``doc/synthesis.rst``). The 24-lane engine is 483,796 instances, far above the layout aim, so this finding is not closed.
    * - DR-11
      - A batch-1 job after a batch-8 job waited for a whole tile before its
        first pass.
      - medium
      - The first pass follows the writer, and the next job's absmax pass
        needs no scratchpad space.
-     - ``test_target_packing_change`` for every ordered pair of packings. Batch changes between jobs are not measured yet.
+     - ``test_target_packing_change`` for every ordered pair of packings, ``test_batch_change_queued`` (batch 1 to 8 and 8 to 1, no idle array cycle), ``test_scratchpad_wait`` (the capacity wait, reported apart)
    * - DR-12
      - The plan used 1R1W RAMs that the platform does not offer at a useful
        size.
@@ -112,7 +112,7 @@ repository, or says that none does yet.
      - high
      - In build R the product is kept as an exact (high, low) pair, the
        high part enters the two-sum and the low part the error word.
-     - not yet covered (build R is not built yet)
+     - ``test_r_group_cancellation`` and ``test_r_double_rounding`` (top level, build R), ``test_r_directed_group`` (dequantize unit testbench)
    * - DR-14
      - Batch 1, K = 384, N = 256: row block 0's outputs could be written
        before an illegal code in row 255 of the same, only tile was
@@ -128,3 +128,69 @@ repository, or says that none does yet.
      - A row block is committed only after every write response of the
        previous row block came back OKAY.
      - ``test_error_write_holds_next_block``
+
+Code review
+-----------
+
+A later review of the RTL and the flows as built found the cases below. They
+use the same columns.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - CR-01
+     - Only the array narrows with LANES, so the 24-lane engine is about
+       480,000 cells and cannot be routed on a layout machine, which routes
+       about 60,000.
+     - high
+     - Not fixed yet. The datapaths whose rate the array bounds (decoder
+       gearbox, quantizer, table builder, dequantize) must narrow with LANES.
+     - ``make synth LANES=24`` (483,796 instances). Not yet covered by a layout.
+   * - CR-02
+     - With responses reordered across IDs the port idled about 100 cycles
+       per job, because beats of younger bursts waiting behind an older one
+       kept their slots while 16 bursts could not cover the latency.
+     - high
+     - 32 reorder slots in the same macros, with at most 16 bursts in flight,
+       and three-entry bank skids.
+     - ``test_port_engine_idle`` (top level), ``test_port_idle_reordered`` (weight fetch unit testbench), ``make model``
+   * - CR-03
+     - ``s_axil_rready`` to ``s_axil_arready`` and ``s_axil_awvalid`` to
+       ``s_axil_wready`` were combinational paths through the register
+       block.
+     - medium
+     - Every ready and valid output of the register block comes from a flop.
+     - ``make elab`` fails on any input-to-output combinational path of ``prs_top``. Register tests of the top-level suite.
+   * - CR-04
+     - At 24 lanes the fault test saw 14 bursts in flight when the faulted
+       beat returned, not 16, because the slower array holds the reorder
+       buffer full.
+     - medium
+     - The tests hold R responses until the sixteenth AR is accepted.
+     - ``test_error_weight_sixteen_in_flight``, ``test_error_weight_next_job_in_flight`` at both widths
+   * - CR-05
+     - The bound checkers were built with ``-Wno-fatal`` because several gave
+       width warnings.
+     - low
+     - The warnings are fixed, and ``make lint`` runs Verilator ``-Wall`` and
+       slang on the RTL with its checkers.
+     - ``make lint``
+   * - CR-06
+     - The clean-clone CI run took 26 to 35 minutes, mostly in whole-block
+       simulator builds and tests run one after another.
+     - medium
+     - Each model is built once with every core and its tests run in
+       parallel.
+     - ``.ci/run``, timed in ``README.md``
+   * - CR-07
+     - The result check printed "40 passed, 0 failed" for a run in which two
+       tests failed as listed known issues.
+     - low
+     - Known issues are counted apart.
+     - ``dv/check_results.py`` in every suite run

@@ -263,6 +263,18 @@ offsets and residuals of two tiles, taken from ``prs_dec_of_*`` and
 ``prs_dec_rs_*`` in tile order, and the token sums S from
 ``prs_act_tsum``.
 
+In the array a lane row claims an entry of an eight-entry queue as it
+enters, and the entry is read into the pipeline four cycles later. At s6 each
+third's lookup sum, shifted left by 9, gets its own entry, and the row sum of
+an unpacked per-row tile gets the total of the three entries, formed one
+stage earlier, so no add follows another in one stage. From s7 on the parts
+are 40 bits wide, and the accumulator word of eight rows is padded to 512
+bits to fit two 256-bit macros.
+
+In build R the dequantize unit keeps the low part of each per-group product,
+so a step of the compensated sum takes a third add and 15 cycles instead of
+10.
+
 Tile buffer
 ~~~~~~~~~~~
 
