@@ -62,13 +62,69 @@ make lint elab test
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the shipped build, waivers in `rtl/lint_waivers.vlt` |
-| `make elab` | Yosys reads the design and fails on a latch, loop, undriven or multiply driven net |
-| `make test` | model self-tests, unit testbenches, top-level suite |
+| `make lint` | Verilator `-Wall` and slang on each build and width, first on the RTL as shipped, then with the bound checkers of the units in `rtl/prs_top.f`; waivers with their reasons are in `rtl/lint_waivers.vlt` |
+| `make elab` | Yosys reads each build and width and fails on a latch, a combinational loop or input-to-output path, or an undriven or multiply driven net |
+| `make test` | model self-tests, unit testbenches, top-level suites, and the planted test bugs of the unit testbenches |
+| `make test-top-l24-full` | every top-level test at `LANES` = 24, outside CI |
 | `make synth` | full-size synthesis and static timing on ASAP7 (`doc/synthesis.rst`) |
 | `make model` | Murphi models of the reorder buffer and tile buffer (needs the `rumur` package) |
 | `make formal` | SymbiYosys proofs |
-| `make mutants` | planted test bugs of `dv/mutants/mutants.tsv`, each run on a copy |
+| `make mutants` | every planted test bug of `dv/mutants/mutants.tsv`, each on a copy |
+
+`BUILDS` lists the builds that lint, elab and test check, each at both
+widths (`LANES_ALL`, 96 and 24). It is `0` today, because build R does not
+elaborate yet. Once it does, `BUILDS="0 1"` adds the build R models to every
+flow, and CI then builds four top-level models (D/96, D/24, R/96, R/24).
+
+All steps of `make test` share one make job pool sized by `nproc` (`JOBS=`
+overrides it). Each top-level model is built once, in
+`build/tb/r<build>_l<lanes>`, and its tests then run in parallel, one
+simulator process per test, because a failed assertion stops the simulator.
+At `LANES` = 96 every test runs. At 24 lanes the `L24_TESTS` subset of the
+`Makefile` runs: the main path, the error, reset and packing-change tests.
+Each unit testbench builds its models once, and the testbenches run in
+parallel. The
+planted test bugs of a unit run once its testbench has passed in the same
+run, and the step fails when an outcome differs from the table
+(`doc/verification.rst`, planted test bugs).
+
+`make -C dv/tb` runs the top-level suite on its own. It collects the tests of
+every `dv/tb/test_*.py` module, and the `test_build_r*` modules only for
+`BUILD_R=1`. It takes `TESTS`, `COCOTB_TEST_MODULES`, `SIM_BUILD`,
+`SOURCE_ROOT` (a copy of the tree to build from), `LANES`, `BUILD_R`, `SEED`,
+`JOBS` and `PRS_LONG=1` (adds the `test_long_*` tests).
+
+A top-level test listed in `dv/tb/known_issues.txt` that fails is reported
+as a known issue and does not fail `make test`, and a listed test that
+passes is reported as such. The closing line of each suite counts them
+apart, for example `65 passed, 1 known issues, 0 failed`. The listed tests
+are:
+
+| Test | Models | Issue |
+|---|---|---|
+| `test_target_port_busy` | all | weight port busy 88.5 % of job cycles against the 90 % target with RVALID withheld on 10 % of cycles |
+| `test_port_engine_idle` | all | 103 idle port cycles after the first beat with responses reordered across IDs; since the weight fetch gained more reorder slots the test passes and is reported as a listed test that passes |
+| `test_target_packing_change` | `LANES` = 24 | the test counts lane rows for 96 lanes and stops at its first check |
+
+`.ci/run` took 20 minutes on a clean clone on the development machine, which
+has 8 cores: 1.1 minutes for the Python packages and lint, 1.2 for elab and
+17.7 for test, 64 CPU-minutes in all. Lint and test failed on that commit,
+for checker warnings and planted test bug lines that have since been fixed,
+but every step ran to its end. Other jobs shared the machine during
+that run (load average between 9 and 46), so an idle machine should be
+faster. Pinned to two cores with `taskset -c 0,1`, on a later commit and a
+quieter machine (load average 2 to 9), it took 50 minutes and passed, 80
+CPU-minutes in all.
+
+Roughly 26 CPU-minutes go to the 66 tests at 96 lanes (by the simulators'
+own timing), 9 to the two whole-block builds, 1 to the 15 tests at 24 lanes,
+1 to lint and elab, and the rest to the unit testbenches and their planted
+test bugs. Build R at 96 lanes would add a whole-block build and a full suite
+of its own (about 35 CPU-minutes), and its 24-lane subset about 5, which
+would put two cores near 70 minutes, above the 60-minute limit. Before
+`BUILDS` becomes `0 1`, the build R suite at 96 lanes therefore has to shrink
+to the build R tests and a main-path subset (about 15 CPU-minutes with its
+build), which puts two cores at about 55 minutes.
 
 ## Layout
 
