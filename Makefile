@@ -6,9 +6,9 @@ LANES   ?= 96
 JOBS    ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
-# Builds and widths checked by lint, elab and test. Build R joins every flow
-# once it elaborates, by setting BUILDS to "0 1".
-BUILDS    ?= 0
+# Builds and widths checked by lint and elab. make test runs build D at both
+# widths and build R at 96 lanes (TEST_BUILDS below).
+BUILDS    ?= 0 1
 LANES_ALL ?= 96 24
 
 # Under a parent make -j the jobserver sets the parallelism, else JOBS does
@@ -31,7 +31,7 @@ endif
 
 UNITS := $(sort $(notdir $(patsubst %/Makefile,%,$(wildcard dv/unit/*/Makefile))))
 
-.PHONY: all lint elab test test-all test-model test-unit test-top test-top-l24 test-top-l24-full \
+.PHONY: all lint elab test test-all test-model test-unit test-top test-top-l24 test-top-l24-full test-top-full \
   test-mutants coverage synth model formal mutants pnr clean
 
 all: lint elab test
@@ -96,7 +96,14 @@ L24_TESTS := test_gemv_two_bit_2048 test_k_range test_n_range test_five_trit tes
   test_error_illegal_code test_error_weight_slverr test_error_abort_frees_scratchpad \
   test_reset_mid_job test_reset_first_cycle_access test_target_packing_change
 
-TOP_MODELS := $(foreach build,$(BUILDS),model-r$(build)-l96 model-r$(build)-l24)
+# Build R runs its own tests and a main-path subset of build D's on the
+# 96-lane model, so CI keeps to its time budget. make test-top-full runs every
+# test on every model.
+R96_TESTS := $(shell sed -n 's/^async def \(test_[a-z0-9_]*\)(dut).*/\1/p' dv/tb/test_build_r.py) \
+  test_gemv_two_bit_2048 test_k_range test_three_of_four test_scale_per_group test_batch \
+  test_error_illegal_code test_reset_mid_job test_registers
+
+TOP_MODELS := model-r0-l96 model-r0-l24 model-r1-l96
 .PHONY: test-models $(TOP_MODELS)
 test-models: $(TOP_MODELS)
 
@@ -113,15 +120,18 @@ $(1):
 	  SUITE_RESULTS=$(TOP_BUILD)/$(1).xml $(if $(4),TESTS="$$($(4))")
 	@$(PYTHON) dv/check_results.py $(TOP_BUILD)/$(1).xml
 endef
-$(foreach build,$(BUILDS),$(eval $(call top_suite,top-r$(build)-l96,$(build),96,)))
-$(foreach build,$(BUILDS),$(eval $(call top_suite,top-r$(build)-l24,$(build),24,L24_TESTS)))
-$(foreach build,$(BUILDS),$(eval $(call top_suite,top-r$(build)-l24-full,$(build),24,)))
+$(eval $(call top_suite,top-r0-l96,0,96,))
+$(eval $(call top_suite,top-r0-l24,0,24,L24_TESTS))
+$(eval $(call top_suite,top-r1-l96,1,96,R96_TESTS))
+$(foreach build,0 1,$(eval $(call top_suite,top-r$(build)-l96-full,$(build),96,)))
+$(foreach build,0 1,$(eval $(call top_suite,top-r$(build)-l24-full,$(build),24,)))
 
-test-top: $(foreach build,$(BUILDS),top-r$(build)-l96)
-test-top-l24: $(foreach build,$(BUILDS),top-r$(build)-l24)
+test-top: top-r0-l96 top-r1-l96
+test-top-l24: top-r0-l24
 
-# Every test at 24 lanes, outside CI
-test-top-l24-full: $(foreach build,$(BUILDS),top-r$(build)-l24-full)
+# Every test on every model, outside CI
+test-top-full: top-r0-l96-full top-r1-l96-full top-r0-l24-full top-r1-l24-full
+test-top-l24-full: top-r0-l24-full top-r1-l24-full
 
 # Planted test bugs of the units whose tests pass, each on its own copy. A row
 # runs only after its unit's testbench passed in the same run.
