@@ -86,6 +86,17 @@ test-unit: $(UNIT_TARGETS)
 $(UNIT_TARGETS): unit-%:
 	+@echo "test: dv/unit/$*" && $(MAKE) --no-print-directory -C dv/unit/$*
 
+# The array's testbench also runs its build R and 24-lane models
+UNIT_VARIANTS := unit-lut-r1 unit-lut-l24 unit-lut-r1-l24
+.PHONY: $(UNIT_VARIANTS)
+test-unit: $(UNIT_VARIANTS)
+unit-lut-r1:
+	+@echo "test: dv/unit/lut BUILD_R=1" && $(MAKE) --no-print-directory -C dv/unit/lut BUILD_R=1
+unit-lut-l24:
+	+@echo "test: dv/unit/lut LANES=24" && $(MAKE) --no-print-directory -C dv/unit/lut LANES=24
+unit-lut-r1-l24:
+	+@echo "test: dv/unit/lut BUILD_R=1 LANES=24" && $(MAKE) --no-print-directory -C dv/unit/lut BUILD_R=1 LANES=24
+
 # Top-level suites. Each model is built once in build/tb/r<build>_l<lanes>,
 # then its tests run in parallel.
 TOP_BUILD := $(CURDIR)/build/tb
