@@ -13,8 +13,8 @@ interrupt line. Runs start from random initial state with the bound checkers
 of ``dv/checkers`` enabled, on fixed seeds.
 
 Unit testbenches (``dv/unit``) exist for the weight fetch, the decoder, the
-activation unit, the array and dequantize. The sequencer and the table builder
-are tested at the top level only.
+activation unit, the array, the correction unit and dequantize. The sequencer
+and the table builder are tested at the top level only.
 
 Test plan
 ---------
@@ -28,11 +28,16 @@ Test plan
      - ``test_gemv_two_bit_2048``, ``test_k_range``, ``test_n_range``,
        ``test_five_trit``, ``test_three_of_four``, ``test_scale_per_tensor``,
        ``test_scale_per_group``, ``test_batch``, ``test_zero_middle_token``,
-       and at both ends of the ranges ``test_long_range_ends``
-       (``PRS_LONG=1``)
+       ``test_k_ends_two_bit``, ``test_k_ends_five_trit``,
+       ``test_k_ends_three_of_four`` (K = 128 to 32,768), ``test_n_one``,
+       ``test_n_32768``, ``test_n_65536``, ``test_scale_per_group_random``
+       (scales over 2^-20 to 2^20), ``test_batch_limits``,
+       ``test_fields_at_limits_accepted``, and under ``PRS_LONG=1``
+       ``test_long_range_ends`` and ``test_long_n_batches``
    * - Job flow
      - ``test_mixed_packings_queued``, ``test_ring_wrap``,
-       ``test_fence_chain``, ``test_backpressure``
+       ``test_fence_chain``, ``test_backpressure``,
+       ``test_batch_change_queued``, ``test_scratchpad_wait``
    * - Activations
      - ``test_activation_corners``, ``test_activation_directed``, and the
        activation unit's ``test_tie_case`` and ``test_absmax_range``
@@ -46,27 +51,41 @@ Test plan
        ``test_error_activation``, ``test_error_output_write``,
        ``test_error_abort_frees_scratchpad``,
        ``test_error_write_then_next_job``, ``test_error_last_tile_held``,
-       ``test_error_write_holds_next_block``, ``test_error_first_in_order``
+       ``test_error_write_holds_next_block``, ``test_error_first_in_order``,
+       and in ``test_errors.py`` every descriptor code
+       (``test_error_fields_a`` to ``_c``), SLVERR and DECERR on each
+       access, a weight error with 15 other bursts in flight in the current
+       and the next job, non-finite activations and scales, illegal codes and
+       stream lengths, an error found early in the next job, several errors
+       in one job
    * - Reset
      - ``test_reset_mid_job``, ``test_reset_mid_output_writes``,
-       ``test_reset_first_cycle_access``
+       ``test_reset_first_cycle_access``, ``test_reset_sixteen_bursts``,
+       ``test_reset_error_drain``, ``test_reset_activation_loading``
    * - Targets
      - ``test_target_port_busy``, ``test_port_engine_idle``,
        ``test_target_array_use``, ``test_target_batch8``,
        ``test_target_packing_change``
    * - 24 lanes
-     - ``make test-top-l24``: the main path tests above at ``LANES`` = 24
+     - ``make test-top-l24``: main path, error, reset and packing-change
+       tests at ``LANES`` = 24 (``L24_TESTS`` in the ``Makefile``), and
+       ``make test-top-l24-full`` for every test, outside CI
+   * - Build R
+     - ``test_build_r.py``: offsets and residuals in every scale mode and
+       packing, packed tiles, residuals in the padded tail, duplicate
+       residuals, E4M3 corners, batch 1, 4 and 8, per-group cancellation and
+       double rounding, flags clear against build D, errors 0x25 and 0x26
+       and their rank, reset mid-job, and the accumulator worst case at
+       K = 32,768. The correction unit, the array and dequantize testbenches
+       run build R models too
    * - Invariants
      - the decoder's ``invariant_codes`` (all 243 legal and 13 illegal
        bytes, all 32 three-of-four codes, all two-bit codes),
        ``make formal`` (no weight beat lost, duplicated or reordered, bounded),
        ``make model`` (reorder and tile buffer protocols)
 
-Planned, not yet written, because build R is not built: the build R per-group
-cancellation case of the design review (residuals +448 at index 0, +2^-9 at
-index 1 and -448 at index 128 of a K = 256 row with unit scales, expected
-output about 0.002), the accumulator worst case at K = 32,768, and the
-residual index in the padded tail.
+Not written yet: a build R job with FENCE, and an output write error in
+build R.
 
 Coverage
 --------
