@@ -183,5 +183,12 @@ formal:
 mutants:
 	$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
 
+# LAYOUT
+# There is no layout flow yet, because the 24-lane engine is far above the
+# size a layout machine routes (doc/synthesis.rst), so the target fails.
+pnr:
+	@echo "pnr: no layout flow yet; the 24-lane engine does not fit a layout run (doc/synthesis.rst)"
+	@exit 1
+
 clean:
 	rm -rf build dv/tb/sim_build dv/unit/*/sim_build
