@@ -50,8 +50,8 @@ $(LINT_TARGETS): lint-%:
 	@verilator --lint-only $(VLT_FLAGS) -f $(RTL_F) -GBUILD_R=$(call build_of,$*) -GLANES=$(call lanes_of,$*)
 	@verilator --lint-only $(VLT_FLAGS) -f $(RTL_F) $(CHECKER_SOURCES) \
 	  -GBUILD_R=$(call build_of,$*) -GLANES=$(call lanes_of,$*)
-	@slang --quiet -f $(RTL_F) --top prs_top -G BUILD_R=$(call build_of,$*) -G LANES=$(call lanes_of,$*)
-	@slang --quiet -f $(RTL_F) $(CHECKER_SOURCES) --top prs_top \
+	@slang --quiet -Werror -f $(RTL_F) --top prs_top -G BUILD_R=$(call build_of,$*) -G LANES=$(call lanes_of,$*)
+	@slang --quiet -Werror -f $(RTL_F) $(CHECKER_SOURCES) --top prs_top \
 	  -G BUILD_R=$(call build_of,$*) -G LANES=$(call lanes_of,$*)
 
 # ELABORATION CHECKS

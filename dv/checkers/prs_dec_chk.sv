@@ -288,9 +288,12 @@ module prs_dec_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) of_sent <= of_declared);
   rs_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) rs_sent <= rs_declared);
-  build_d_no_cor :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   BUILD_R == 0 |-> !prs_dec_of_valid && !prs_dec_rs_valid);
+  generate
+    if (BUILD_R == 0) begin : g_build_d
+      build_d_no_cor :
+      assert property (@(posedge clk) disable iff (!rst_n) !prs_dec_of_valid && !prs_dec_rs_valid);
+    end
+  endgenerate
 
   // FIFOS
   gearbox_depth :
