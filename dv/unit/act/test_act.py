@@ -345,7 +345,7 @@ async def start(dut, seed, **kwargs):
     return env
 
 
-async def run(env, jobs, max_cycles=400_000):
+async def run(env, jobs, max_cycles=60_000):
     for job in jobs:
         env.add(job)
     limit = env.cycle + max_cycles
