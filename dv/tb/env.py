@@ -291,6 +291,16 @@ class Testbench:
         self.injector.reset()
         await RisingEdge(self.dut.clk)
 
+    async def restart(self, base, slots):
+        """After a reset in mid-traffic: check that no port moved, take memory as it now is, set the ring up again."""
+        assert not self.reset_watch.violations, "; ".join(self.reset_watch.violations[:5])
+        for address, block in self.mem.segs.items():
+            self.model_mem.write(address, block)
+        self.clear_faults()
+        self.wport.hold = None
+        await self.check_registers()
+        await self.setup_ring(base, slots)
+
     # MEMORY
 
     def poke(self, address, data):

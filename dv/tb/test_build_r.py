@@ -473,11 +473,7 @@ async def test_r_reset_mid_job(dut):
     await ClockCycles(dut.clk, 3000)
     assert tb.wport.outstanding() > 0, "no weight burst outstanding at reset"
     await tb.reset()
-    assert not tb.reset_watch.violations, "; ".join(tb.reset_watch.violations[:5])
-    for base, block in tb.mem.segs.items():
-        tb.model_mem.write(base, block)
-    await tb.check_registers()
-    await tb.setup_ring(RING_BASE, RING_SLOTS)
+    await tb.restart(RING_BASE, RING_SLOTS)
     images = [tb.factory.make(100, 700, pk.PACK_2BIT, scale_mode, flags=BOTH, batch=2) for scale_mode in st.SCALE_MODES]
     outcomes = await tb.run_jobs(images)
     expect_codes(outcomes, [0] * len(images))

@@ -505,13 +505,7 @@ async def test_error_several_in_one_job(dut):
 
 async def restart_after_reset(tb, images):
     """Check the block came out of reset clean, set the ring up again and run images."""
-    assert not tb.reset_watch.violations, "; ".join(tb.reset_watch.violations[:5])
-    for base, block in tb.mem.segs.items():
-        tb.model_mem.write(base, block)
-    tb.clear_faults()
-    tb.wport.hold = None
-    await tb.check_registers()
-    await tb.setup_ring(RING_BASE, RING_SLOTS)
+    await tb.restart(RING_BASE, RING_SLOTS)
     outcomes = await tb.run_jobs(images)
     expect_codes(outcomes, [0] * len(images))
 

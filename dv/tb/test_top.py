@@ -892,11 +892,7 @@ async def test_reset_mid_job(dut):
     await ClockCycles(dut.clk, 3000)
     assert tb.wport.outstanding() > 0, "no weight burst outstanding at reset"
     await tb.reset()
-    assert not tb.reset_watch.violations, "; ".join(tb.reset_watch.violations[:5])
-    for base, block in tb.mem.segs.items():
-        tb.model_mem.write(base, block)
-    await tb.check_registers()
-    await tb.setup_ring(RING_BASE, RING_SLOTS)
+    await tb.restart(RING_BASE, RING_SLOTS)
     images = [tb.factory.make(100, 700)]
     outcomes = await tb.run_jobs(images)
     expect_codes(outcomes, [0])
@@ -919,11 +915,7 @@ async def test_reset_mid_output_writes(dut):
     samples = tb.reset_watch.low_samples
     await tb.reset()
     assert tb.reset_watch.low_samples > samples, "the reset watch never sampled rst_n low"
-    assert not tb.reset_watch.violations, "; ".join(tb.reset_watch.violations[:5])
-    for base, block in tb.mem.segs.items():
-        tb.model_mem.write(base, block)
-    await tb.check_registers()
-    await tb.setup_ring(RING_BASE, RING_SLOTS)
+    await tb.restart(RING_BASE, RING_SLOTS)
     outcomes = await tb.run_jobs([tb.factory.make(300, 500)])
     expect_codes(outcomes, [0])
 
