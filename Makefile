@@ -146,7 +146,7 @@ test-top-l24-full: top-r0-l24-full top-r1-l24-full
 
 # Planted test bugs of the units whose tests pass, each on its own copy. A row
 # runs only after its unit's testbench passed in the same run.
-MUTANT_UNITS ?= wf dec act lut dq
+MUTANT_UNITS ?= wf dec act lut dq cor
 MUTANT_WORK  := $(CURDIR)/build/mutants
 MUTANT_ROWS  := $(shell $(PYTHON) dv/mutants/run.py --list --unit-benches --units $(MUTANT_UNITS))
 MUTANT_IDS   := $(foreach row,$(MUTANT_ROWS),$(word 1,$(subst :, ,$(row))))

@@ -219,7 +219,7 @@ A run fails when any outcome differs from it, in either direction, so the
 table is updated whenever a row changes its outcome.
 
 ``make test`` runs the rows whose test is a unit testbench (``wf``, ``dec``,
-``act``, ``lut`` and ``dq``, 20 rows), each after its unit's testbench has
+``act``, ``lut``, ``dq`` and ``cor``, 24 rows), each after its unit's testbench has
 passed in the same run. The ten rows of ``seq`` and ``tbl`` name a top-level
 test, so each needs a whole-block model of its own, and they run in
 ``make mutants`` outside CI. Each of them builds the whole block (about 5
@@ -455,7 +455,41 @@ outcomes.
      - ``make mutants``
      - killed
      - killed
-Of the 30 rows, 24 are killed. M05 and M12 survive simulation and are proved
+   * - M31
+     - ``cor``
+     - control
+     - ``dv/unit/cor``
+     - CI
+     - killed
+     - killed
+   * - M32
+     - ``cor``
+     - control
+     - ``dv/unit/cor``
+     - CI
+     - killed
+     - killed
+   * - M33
+     - ``cor``
+     - datapath
+     - ``dv/unit/cor``
+     - CI
+     - survives
+     - survived
+   * - M34
+     - ``cor``
+     - datapath
+     - ``dv/unit/cor``
+     - CI
+     - killed
+     - killed
+A later draw added four rows in the correction unit (M31 to M34, with
+``draw.py --units cor --count 4 --seed perseus-cor``), committed before they
+ran. Three are killed. M33 sets the reset value of an offset bank's read tag,
+which is read only while its valid bit is set, and the valid bit is set only
+when the tag is loaded, so it is argued equivalent without a proof.
+
+Of the first 30 rows, 24 are killed. M05 and M12 survive simulation and are proved
 equivalent with eqy. M11, M20, M22 and M28 survive and are argued equivalent
 without a proof. Every row built and every line was found. No row is waived,
 so under the sign-off rule the four unproved survivors still count against
