@@ -474,8 +474,8 @@ outcomes.
      - datapath
      - ``dv/unit/cor``
      - CI
-     - survives
      - survived
+     - survives
    * - M34
      - ``cor``
      - datapath
