@@ -46,7 +46,7 @@ repository, or says that none does yet.
      - high
      - Tiles and stream format are the same for every LANES. The narrow
        array makes four quarter passes per tile and token.
-     - ``make test-top-l24``, the top-level smoke suite at LANES = 24 on the same model and images. No routed netlist yet.
+     - ``make test-top-l24``, the 24-lane subset of the top-level suite on the same model and images (main path, errors, resets), and ``make test-top-l24-full``. No routed netlist yet.
    * - DR-05
      - K = 16,448 and K = 1,000 were rejected because the plan required a
        multiple of 128.

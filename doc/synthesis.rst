@@ -77,99 +77,107 @@ but not judged by ``make synth``, and ``make pnr`` signs it off.
 Results
 -------
 
-Measured by ``make synth`` with ``LANES`` = 96 and ``BUILD_R`` = 0. Build R
-has not been run because ``rtl/cor`` is not in the tree yet.
+Measured by ``make synth`` at the three configurations below. Build R was
+measured on the current tree. The two build D figures come from an earlier
+tree, before the registered AXI4-Lite readies, the 32-slot weight fetch and
+build R went in, and have not been measured again since.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - WC
-     - BC
+     - LANES = 96, build D
+     - LANES = 96, build R
+     - LANES = 24, build D
    * - Instances
      - 675,506
-     -
+     - 831,209
+     - 483,796
    * - Flops
      - 140,461
-     -
+     - 165,980
+     - 81,630
    * - Macros (``fakeram7_256x256``)
      - 27
-     -
-   * - Worst setup slack
+     - 32
+     - 27
+   * - Worst setup slack, WC
      - 98.2 ps
+     - 317.9 ps
+     - 109.2 ps
+   * - Worst setup slack, BC
      - 202.2 ps
-   * - Worst hold slack
-     - -36.7 ps
-     - -48.6 ps
+     - 665.5 ps
+     - 206.4 ps
+   * - Tree
+     - earlier
+     - current
+     - earlier
 
-No setup endpoint fails at either corner. 20,502 endpoints fail hold, all on
-short paths that wait for hold buffers in layout. No memory over 4,096 bits
-is left in flops (the largest is 3,072 bits, in the decoder gearbox).
+No setup endpoint fails in any of them. Every hold failure is on a short path
+that waits for hold buffers in layout. No memory over 4,096 bits is left in
+flops.
+
+Cells per unit:
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Instances
-     - Flops
-     - Macros
-     - Worst setup slack at WC
-     - Logic depth
+     - 96, D: instances, flops, macros
+     - 96, R: instances, flops, macros
+     - 24, D: instances, flops, macros
    * - ``u_seq``
-     - 40,496
-     - 7,452
-     - 0
-     - 468.8 ps
-     - 23
+     - 40,496, 7,452, 0
+     - 44,905, 8,291, 0
+     - 40,463, 7,452, 0
    * - ``u_wf``
-     - 30,068
-     - 5,735
-     - 4
-     - 409.3 ps
-     - 14
+     - 30,068, 5,735, 4
+     - 41,627, 7,697, 4
+     - 30,046, 5,735, 4
    * - ``u_dec``
-     - 115,026
-     - 9,896
-     - 0
-     - 521.8 ps
-     - 24
+     - 115,026, 9,896, 0
+     - 123,962, 12,039, 0
+     - 114,979, 9,897, 0
    * - ``u_act``
-     - 104,866
-     - 11,737
-     - 10
-     - 348.2 ps
-     - 26
+     - 104,866, 11,737, 10
+     - 104,358, 11,737, 10
+     - 103,790, 11,737, 10
    * - ``u_tbl``
-     - 4,830
-     - 1,032
-     - 0
-     - 669.5 ps
-     - 7
+     - 4,830, 1,032, 0
+     - 5,503, 1,285, 0
+     - 4,775, 1,002, 0
    * - ``u_lut``
-     - 277,165
-     - 82,628
-     - 7
-     - 605.8 ps
-     - 9
+     - 277,165, 82,628, 7
+     - 288,875, 84,528, 8
+     - 86,578, 23,826, 7
+   * - ``g_cor.u_cor``
+     - none
+     - about 96,600, 9,821, 4
+     - none
    * - ``u_dq``
-     - 101,781
-     - 21,979
-     - 6
-     - 472.4 ps
-     - 24
+     - 101,781, 21,979, 6
+     - 124,093, 30,580, 6
+     - 101,891, 21,979, 6
 
-A unit's figures count the cells placed under its instance and the paths
-that end in it. The top level adds 1,272 cells of its own and the two flops of
-the reset synchronizer.
+The correction unit sits in a generate block, so the per-unit report counts
+its cells with the top level. The figure above is the top level's count in
+build R less its count in build D.
+
+At 24 lanes the largest modules are the lane tables of the array (59,303
+cells), the quantizer (58,717), the decoder gearbox (52,257), the tiler of
+the sequencer (18,184) and the weight fetch reorder control (12,682). Most
+of the rest are FIFOs of whole 512-bit beats built from flops. Only the array
+narrows with ``LANES`` today, so the 24-lane engine is far above the size a
+layout machine routes.
 
 Worst paths
 -----------
 
-- ``s_axil_rready`` to ``s_axil_arready`` (98.2 ps, 5 cells) and
-  ``s_axil_awvalid`` to ``s_axil_wready`` (141.5 ps) are combinational paths
-  through ``prs_reg``. With 40 % of the period on each side they have 20 % of
-  the cycle, so they will be the first to fail once wires are added. A
-  registered ready removes them.
+These are the paths of the earlier build D run at 96 lanes. In build R the
+worst setup path is ``m_axi_w_arready`` into the weight fetch's slot table
+(317.9 ps, 16 cells), and the correction unit's worst path keeps 484.1 ps.
+
 - ``u_act.u_fetch`` tag FIFO read pointer to ``prs_act_addr_s1`` in
   ``u_act.u_absmax`` (348.2 ps, 26 cells) is the worst register path.
 - ``prs_act_inv_s6`` to ``prs_act_part_high_s7`` and ``prs_act_part_low_s7``

@@ -24,12 +24,15 @@ through a ring of 64-byte descriptors and an AXI4-Lite register block.
  m_axi_d R --> prs_act --> scratchpad --> prs_tbl --tables--/
                absmax,     64 KiB ring    41-entry tables
                quantize                   per group of four
+                                             |  q values
+                                             v
+                  offsets, residuals ---> prs_cor (build R) --corrections--> prs_lut
 ```
 
 ## Features
 
 The features below are in the RTL, wired into `prs_top` and exercised by the
-top-level tests (build D, `LANES` = 96):
+top-level tests at `LANES` = 96:
 
 - Ring of descriptors with full field checks, two jobs in flight, completion
   records in ring order, FENCE, level interrupt.
@@ -46,10 +49,16 @@ top-level tests (build D, `LANES` = 96):
 - Precise errors with the outcome of the specification, including the
   commit rule that holds a row block's writes until its last tile is checked
   and the previous block is acknowledged.
+- Build R (`BUILD_R` = 1): per-span offsets times the activation sum and up
+  to four E4M3 residuals per row and slice, in exact fixed point with 9
+  fraction bits and 40-bit accumulators, and the exact (high, low) product
+  in the per-group dequantize.
+- An AXI4-Lite register block whose every ready and valid output is
+  registered, so no output of `prs_top` depends combinationally on an input.
 
 The layout configuration with 24 lookups per cycle (`LANES` = 24) runs the
-same streams in four quarter passes per tile and passes the top-level smoke
-subset. Build R (affine ternary with residuals) is not built yet.
+same streams in four quarter passes per tile and passes the 24-lane subset of
+the top-level suite (main path, errors, resets).
 
 ## Running
 
@@ -65,26 +74,28 @@ make lint elab test
 | `make lint` | Verilator `-Wall` and slang on each build and width, first on the RTL as shipped, then with the bound checkers of the units in `rtl/prs_top.f`; waivers with their reasons are in `rtl/lint_waivers.vlt` |
 | `make elab` | Yosys reads each build and width and fails on a latch, a combinational loop or input-to-output path, or an undriven or multiply driven net |
 | `make test` | model self-tests, unit testbenches, top-level suites, and the planted test bugs of the unit testbenches |
-| `make test-top-l24-full` | every top-level test at `LANES` = 24, outside CI |
+| `make test-top-l24-full` | every top-level test at `LANES` = 24 in both builds, outside CI |
+| `make test-top-full` | every top-level test on every model, outside CI |
 | `make synth` | full-size synthesis and static timing on ASAP7 (`doc/synthesis.rst`) |
 | `make model` | Murphi models of the reorder buffer and tile buffer (needs the `rumur` package) |
 | `make formal` | SymbiYosys proofs |
 | `make mutants` | every planted test bug of `dv/mutants/mutants.tsv`, each on a copy |
+| `make pnr` | fails: there is no layout flow yet (see Known issues) |
 
-`BUILDS` lists the builds that lint, elab and test check, each at both
-widths (`LANES_ALL`, 96 and 24). It is `0` today, because build R does not
-elaborate yet. Once it does, `BUILDS="0 1"` adds the build R models to every
-flow, and CI then builds four top-level models (D/96, D/24, R/96, R/24).
+`make lint` and `make elab` check both builds (`BUILDS`, 0 and 1) at both
+widths (`LANES_ALL`, 96 and 24). `make test` builds three top-level models:
+build D at 96 and 24 lanes and build R at 96 lanes. Build R runs its own
+tests (`dv/tb/test_build_r.py`) and a main-path subset of build D's
+(`R96_TESTS` in the `Makefile`), to keep CI within its time.
 
 All steps of `make test` share one make job pool sized by `nproc` (`JOBS=`
 overrides it). Each top-level model is built once, in
 `build/tb/r<build>_l<lanes>`, and its tests then run in parallel, one
 simulator process per test, because a failed assertion stops the simulator.
-At `LANES` = 96 every test runs. At 24 lanes the `L24_TESTS` subset of the
-`Makefile` runs: the main path, the error, reset and packing-change tests.
-Each unit testbench builds its models once, and the testbenches run in
-parallel. The
-planted test bugs of a unit run once its testbench has passed in the same
+For build D at 96 lanes every test runs. At 24 lanes the `L24_TESTS` subset
+of the `Makefile` runs: the main path, the error, reset and packing-change
+tests. Each unit testbench builds its models once, and the testbenches run
+in parallel. The planted test bugs of a unit run once its testbench has passed in the same
 run, and the step fails when an outcome differs from the table
 (`doc/verification.rst`, planted test bugs).
 
@@ -103,34 +114,23 @@ are:
 | Test | Models | Issue |
 |---|---|---|
 | `test_target_port_busy` | all | weight port busy 88.5 % of job cycles against the 90 % target with RVALID withheld on 10 % of cycles |
-| `test_port_engine_idle` | all | 103 idle port cycles after the first beat with responses reordered across IDs; since the weight fetch gained more reorder slots the test passes and is reported as a listed test that passes |
 | `test_target_packing_change` | `LANES` = 24 | the test counts lane rows for 96 lanes and stops at its first check |
 
-`.ci/run` took 20 minutes on a clean clone on the development machine, which
-has 8 cores: 1.1 minutes for the Python packages and lint, 1.2 for elab and
-17.7 for test, 64 CPU-minutes in all. Lint and test failed on that commit,
-for checker warnings and planted test bug lines that have since been fixed,
-but every step ran to its end. Other jobs shared the machine during
-that run (load average between 9 and 46), so an idle machine should be
-faster. Pinned to two cores with `taskset -c 0,1`, on a later commit and a
-quieter machine (load average 2 to 9), it took 50 minutes and passed, 80
-CPU-minutes in all.
-
-Roughly 26 CPU-minutes go to the 66 tests at 96 lanes (by the simulators'
-own timing), 9 to the two whole-block builds, 1 to the 15 tests at 24 lanes,
-1 to lint and elab, and the rest to the unit testbenches and their planted
-test bugs. Build R at 96 lanes would add a whole-block build and a full suite
-of its own (about 35 CPU-minutes), and its 24-lane subset about 5, which
-would put two cores near 70 minutes, above the 60-minute limit. Before
-`BUILDS` becomes `0 1`, the build R suite at 96 lanes therefore has to shrink
-to the build R tests and a main-path subset (about 15 CPU-minutes with its
-build), which puts two cores at about 55 minutes.
+`.ci/run` passed on a clean clone in 19.2 minutes (1,154 s) on the
+development machine, which has 8 cores, while a synthesis run used two of
+them. An earlier run of the same flow took 24.4 minutes, most of the
+difference being one planted test bug of the activation unit that waited for
+a 400,000-cycle watchdog, since cut to 60,000 cycles. Both are above the 15
+minutes aimed at. Pinned to two cores with `taskset -c 0,1`, an earlier
+commit without the build R model took 50 minutes and passed. The build R
+model and its suite add about 15 CPU-minutes, which puts two cores at an
+estimated 55 minutes, not measured.
 
 ## Layout
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | RTL, one folder per unit, `.f` file lists, shared includes in `rtl/include` |
+| `rtl/` | RTL, one folder per unit (`rtl/cor` is the build R correction unit), `.f` file lists, shared includes in `rtl/include` |
 | `include/` | C register header |
 | `dv/` | transaction model, top-level and unit testbenches, bound checkers, mutants |
 | `model/` | Murphi protocol models |
@@ -147,55 +147,66 @@ target figures are the requirement's.
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
 | Weight port busy, five-trit, K = N = 2,048, read latency 180, RVALID withheld on 10 % of cycles | at least 90 % of job cycles | 88.5 % | `make test` (`test_target_port_busy`) |
-| The same with the stalls applied per ID and beats of different IDs interleaved | at least 90 % | 96.6 % | `make test` (`test_target_port_busy`) |
-| Port cycles left idle by the engine after the first beat | 0 | 0 in order, 103 with IDs reordered | `make test` (`test_port_engine_idle`) |
+| The same with the stalls applied per ID and beats of different IDs interleaved | at least 90 % | 97.2 % | `make test` (`test_target_port_busy`) |
+| Port cycles left idle by the engine after the first beat | 0 | 0 in order, 0 with IDs reordered | `make test` (`test_port_engine_idle`) |
 | Array use, three-of-four, K = N = 2,048, read latency 180 | at least 86 of 96 lookups per cycle | 91.8 | `make test` (`test_target_array_use`) |
 | Batch 8 against batch 1, three-of-four, same shape | at most 1.15 times the cycles per token, same weight beats | 0.964 | `make test` (`test_target_batch8`) |
 | Idle array cycles at a packing change, every ordered pair | at most 64 | 20 | `make test` (`test_target_packing_change`) |
-| Full-size synthesis, LANES = 96, ASAP7 WC, 575 MHz | no negative setup slack | +98.2 ps, 675,506 instances, 27 SRAM macros | `make synth` (`doc/synthesis.rst`) |
+| Full-size synthesis, LANES = 96, build D, ASAP7 WC, 575 MHz, on the tree before build R | no negative setup slack | +98.2 ps, 675,506 instances, 27 SRAM macros | `make synth` (`doc/synthesis.rst`) |
+| The same, build R | no negative setup slack | +317.9 ps, 831,209 instances, 32 SRAM macros | `make synth BUILD_R=1` |
+| Synthesis of the layout configuration, LANES = 24, build D, on the tree before build R | no negative setup slack | +109.2 ps, 483,796 instances | `make synth LANES=24` |
 
-The weight port figure cannot reach 90 % under these stalls, because the
-descriptor and first weight reads take about 366 cycles before the first beat
-and one cycle in ten is withheld after it. The requirement's target stands and
-the shortfall is listed below.
+The weight port figure cannot reach 90 % under these stalls. The first beat
+comes at cycle 196 (180 of them read latency), the job ends 105 cycles after
+the last beat, and one cycle in ten is withheld in between, so every engine
+stays below 90 %. The engine itself idles the port on no cycle after the
+first beat. The requirement's target stands and the shortfall is listed
+below.
+
+Two further figures are reported by the tests and have no target: a job
+whose activations do not fit the scratchpad beside the previous job's waits
+15,697 cycles for space (`test_scratchpad_wait`), and a batch change between
+queued jobs (1 to 8 and 8 to 1) leaves the array idle for 0 cycles
+(`test_batch_change_queued`).
 
 ## Known issues
 
 - The weight port busy target (90 %) is missed with RVALID withheld on 10 % of
-  cycles (88.5 %, `test_target_port_busy`).
-- With responses reordered across IDs the engine leaves the port idle for 103
-  cycles per job (`test_port_engine_idle`). The decoder takes every beat
-  offered then, so the likely cause is the reorder buffer's in-order drain
-  holding slots, which has not been confirmed.
-- Build R (affine ternary with residuals) is not built. The correction unit,
-  its numerics and the build R tests are missing, and `BUILD_R = 1` does not
-  elaborate.
-- There is no `make pnr` target and no routed layout yet, so no gate-level
-  test and no hold sign-off. `make synth` reports hold before placement but
-  does not judge it.
-- Area: the dequantize unit is about 102,000 instances and the 24-lane array
-  alone about 87,000, above the roughly 60,000 cells aimed at for the layout
-  configuration.
-- The AXI4-Lite ready outputs of the register block depend combinationally on
-  the other channel's inputs (`s_axil_rready` to `s_axil_arready`), which is
-  the tightest path before placement.
-- The weight fetch proof in `make formal` is bounded at depth 17, which does
-  not reach the reuse of a reorder slot. An unbounded proof did not converge.
-- `make coverage` has only run on part of the top-level suite (95.2 % of lines
-  and 97.2 % of branches over 25 tests). Coverage, formal and mutants are not
-  yet part of CI.
-- Planted test bugs (`make mutants`, `doc/verification.rst`): 22 of the 30
-  rows are killed, five (M05, M11, M12, M20, M22) are argued equivalent
-  without an eqy or mcy proof, M28 survives because it only matters in
-  build R, and M27 and M30 have not been run. No unit's share is in
-  `make test` yet, and the sequencer and table builder rows need a top-level
-  build each.
-- At LANES = 24, `test_error_weight_slverr` sees 14 bursts outstanding when the
-  faulted beat returns instead of the 16 it expects, and the target
-  measurements have not been taken at that width. The 24-lane suite in
-  `make test` is a smoke subset.
-- The bound checkers are built with `-Wno-fatal` because several still give
-  width warnings under `-Wall`.
-- `.ci/run` took 26 minutes on the development machine, above the ten minutes
-  aimed at, mostly in Verilator builds of the whole block at both array
-  widths.
+  cycles (88.5 %, `test_target_port_busy`, listed in `dv/tb/known_issues.txt`).
+- Area: only the array narrows with `LANES`, so the 24-lane engine is 483,796
+  instances (`make synth LANES=24`), far above the roughly 60,000 cells a
+  layout machine routes. The decoder gearbox, the quantizer, the table
+  builder and dequantize still run at the 96-lane rate.
+- `make synth` of build D at 96 and 24 lanes has not been run again since
+  the registered AXI4-Lite readies, the 32-slot weight fetch and build R went
+  in. Build R at 96 lanes was synthesized on the current tree.
+- There is no layout flow: `make pnr` fails, so there is no routed layout, no
+  gate-level test and no hold sign-off. `make synth` reports hold before
+  placement but does not judge it.
+- At 24 lanes `test_target_packing_change` counts lane rows for 96 lanes and
+  stops at its first check (listed), so the packing-change figure is not
+  measured there. The weight port at 24 lanes is held back by the slower
+  array, so the port figures are not measured there either.
+- `test_error_weight_slverr` at 24 lanes passes only because of when the
+  faulted beat returns. `test_error_weight_sixteen_in_flight` and
+  `test_error_weight_next_job_in_flight` hold R responses until 16 bursts are
+  out and check the case at both widths.
+- The weight fetch proof in `make formal` is bounded at depth 17. The first
+  reuse of a reorder slot drains at step 19, so the proof does not reach it.
+  Runs at depth 21 and 22 had not finished after 12 to 17 minutes.
+- Planted test bugs (`doc/verification.rst`): 24 of the 30 rows are killed,
+  M05 and M12 are proved equivalent with eqy, and M11, M20, M22 and M28
+  survive with an argument but no proof. Only the rows caught by unit
+  testbenches run in `make test`. The sequencer and table builder rows need a
+  whole-block build each and run only under `make mutants`.
+- `make coverage` has only run on part of the top-level suite, and coverage
+  and formal are not part of CI.
+- Top-level tests with N = 32,768 or 65,536 at batch 4 and 8, and a
+  B * K = 65,536 job after every descriptor-field abort, run only under
+  `PRS_LONG=1`, because the bit-exact model is slow on them.
+- Build R at 24 lanes is tested by the correction unit and array testbenches
+  and by `make test-top-l24-full`, not by CI's top-level suites. No build R
+  test uses FENCE or an output write error yet.
+- `.ci/run` takes 19 to 24 minutes on 8 cores, above the 15 minutes aimed
+  at, and on two cores it was last timed before build R joined CI (see
+  Running), so the figure with build R is an estimate.
