@@ -11,9 +11,7 @@ from prs_model import numerics as nm
 from prs_model import packing as pk
 from prs_model import reference as rf
 from prs_model import stream as st
-
-RING_BASE = 0x00_1000_0000
-RING_SLOTS = 64
+from test_top import RING_BASE, RING_SLOTS, expect_codes, resume_and_check
 
 AFFINE = jb.FLAG_IRQ | jb.FLAG_AFFINE
 RESIDUALS = jb.FLAG_IRQ | jb.FLAG_RESIDUALS
@@ -27,22 +25,6 @@ async def start(dut, seed, slots=RING_SLOTS, **kwargs):
     await tb.reset()
     await tb.setup_ring(RING_BASE, slots)
     return tb
-
-
-def expect_codes(outcomes, codes):
-    seen = [(o.index, o.code) for o in outcomes]
-    assert [o.code for o in outcomes] == codes, f"model outcomes {seen}, test expects {codes}"
-
-
-async def resume_and_check(tb, images):
-    await tb.clear_irq()
-    await tb.write_reg(jb.REG_CTRL, 0x3)
-    outcomes = tb.model.run(tb.model_mem, tb.faults)
-    budget = tb.cycle_budget(images)
-    await tb.wait_irq(budget)
-    await tb.settle(budget)
-    await tb.check(outcomes, images)
-    return outcomes
 
 
 def equal_token(k, value=ONE):
