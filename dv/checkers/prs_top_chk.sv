@@ -22,6 +22,34 @@ module prs_top_chk (
       s_axil_rvalid || m_axi_w_arvalid || m_axi_w_rready || m_axi_d_awvalid || m_axi_d_wvalid ||
       m_axi_d_bready || m_axi_d_arvalid || m_axi_d_rready;
 
+  // FIRST RESET
+  // Every assertion of the design is off until the second clock edge of the
+  // first reset. Time 0 can bring a clock edge out of the random initial
+  // state, and a flop whose reset input starts low sees no falling edge in
+  // simulation and only resets at a clock, where a level-sensitive reset in
+  // silicon acts at once.
+  reg [1:0] reset_edges;
+  reg       checking;
+
+  initial begin
+    reset_edges = 2'd0;
+    checking    = 1'b0;
+    $assertoff;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_sync_n && reset_edges != 2'd2) begin
+      reset_edges <= reset_edges + 2'd1;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (reset_edges == 2'd2 && !checking) begin
+      checking <= 1'b1;
+      $asserton;
+    end
+  end
+
   // RESET
   // Both clock edges are sampled so a reset pulse shorter than a cycle is seen.
   a_reset_quiet_rise :

@@ -115,24 +115,27 @@ class DataPortMonitor:
 
     async def _run(self):
         dut = self.dut
+        clock_edge = RisingEdge(dut.clk)
+        rst_n = dut.rst_n
+        awvalid, arvalid, rvalid, bvalid = dut.m_axi_d_awvalid, dut.m_axi_d_arvalid, dut.m_axi_d_rvalid, dut.m_axi_d_bvalid
         while True:
-            await RisingEdge(dut.clk)
-            if not int(dut.rst_n.value):
+            await clock_edge
+            if not int(rst_n.value):
                 continue
-            if int(dut.m_axi_d_awvalid.value) and int(dut.m_axi_d_awready.value):
+            if int(awvalid.value) and int(dut.m_axi_d_awready.value):
                 entry = (int(dut.m_axi_d_awid.value), int(dut.m_axi_d_awaddr.value), int(dut.m_axi_d_awlen.value))
                 self._check("AW", *entry, int(dut.m_axi_d_awsize.value), int(dut.m_axi_d_awburst.value))
                 self.writes.append(entry)
                 self.events.append((now_cycle(), "AW") + entry)
-            if int(dut.m_axi_d_arvalid.value) and int(dut.m_axi_d_arready.value):
+            if int(arvalid.value) and int(dut.m_axi_d_arready.value):
                 entry = (int(dut.m_axi_d_arid.value), int(dut.m_axi_d_araddr.value), int(dut.m_axi_d_arlen.value))
                 self._check("AR", *entry, int(dut.m_axi_d_arsize.value), int(dut.m_axi_d_arburst.value))
                 self.reads.append(entry)
                 self.events.append((now_cycle(), "AR") + entry)
-            if int(dut.m_axi_d_rvalid.value) and int(dut.m_axi_d_rready.value) and int(dut.m_axi_d_rresp.value):
+            if int(rvalid.value) and int(dut.m_axi_d_rready.value) and int(dut.m_axi_d_rresp.value):
                 self.error_responses.append((now_cycle(), "R", int(dut.m_axi_d_rid.value),
                                              int(dut.m_axi_d_rresp.value)))
-            if int(dut.m_axi_d_bvalid.value) and int(dut.m_axi_d_bready.value) and int(dut.m_axi_d_bresp.value):
+            if int(bvalid.value) and int(dut.m_axi_d_bready.value) and int(dut.m_axi_d_bresp.value):
                 self.error_responses.append((now_cycle(), "B", int(dut.m_axi_d_bid.value),
                                              int(dut.m_axi_d_bresp.value)))
 
@@ -154,10 +157,12 @@ class ResponseDelay:
         self.pending.append((self.cycle + self.latency, response))
 
     async def _run(self):
+        clock_edge = RisingEdge(self.dut.clk)
+        rst_n = self.dut.rst_n
         while True:
-            await RisingEdge(self.dut.clk)
+            await clock_edge
             self.cycle += 1
-            if not int(self.dut.rst_n.value):
+            if not int(rst_n.value):
                 self.pending.clear()
                 continue
             while self.pending and self.pending[0][0] <= self.cycle:
@@ -250,10 +255,13 @@ class Testbench:
         self.regions = {"w": [], "x": [], "y": [], "slot": []}
         self.measured = None
 
-        # Reset falls after time 0 and before the first clock edge, so every
-        # asynchronous reset sees an edge whatever the random initial state is.
+        # Reset falls after time 0 and before the first clock edge, and the
+        # synchronizer output is set high first, so every asynchronous reset
+        # sees a falling edge whatever the random initial state is. Silicon
+        # needs no edge, because its resets act on the level.
         dut.rst_n.value = 1
-        Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False)
+        dut.u_sync_rst.sync.value = (1 << len(dut.u_sync_rst.sync)) - 1
+        Clock(dut.clk, CLOCK_NS, unit="ns", impl="gpi").start(start_high=False)
 
         logging.getLogger(f"cocotb.{dut._name}").setLevel(logging.WARNING)
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n, reset_active_level=False)
