@@ -87,17 +87,22 @@ class WeightPort:
         self.error_beats = []
         self.error_bursts = []
         self.ar_edges = []
+        self.driven = {}
         self._idle()
         self.task = cocotb.start_soon(self._run())
 
+    def _drive(self, signal, value):
+        # A write costs a simulator call, so unchanged control values are not written again
+        if self.driven.get(signal) != value:
+            self.driven[signal] = value
+            signal.value = value
+
     def _idle(self):
         dut = self.dut
-        dut.m_axi_w_arready.value = 0
-        dut.m_axi_w_rvalid.value = 0
-        dut.m_axi_w_rid.value = 0
-        dut.m_axi_w_rdata.value = 0
-        dut.m_axi_w_rresp.value = 0
-        dut.m_axi_w_rlast.value = 0
+        for signal in (dut.m_axi_w_arready, dut.m_axi_w_rvalid, dut.m_axi_w_rid, dut.m_axi_w_rdata,
+                       dut.m_axi_w_rresp, dut.m_axi_w_rlast):
+            self.driven[signal] = 0
+            signal.value = 0
 
     def flush(self):
         """Drop every outstanding burst, as a reset of the memory side does."""
@@ -169,16 +174,21 @@ class WeightPort:
 
     async def _run(self):
         dut = self.dut
+        clock_edge = RisingEdge(dut.clk)
+        rst_n = dut.rst_n
+        arvalid, arready = dut.m_axi_w_arvalid, dut.m_axi_w_arready
+        rready, rvalid = dut.m_axi_w_rready, dut.m_axi_w_rvalid
+        rid_out, rdata, rresp, rlast = dut.m_axi_w_rid, dut.m_axi_w_rdata, dut.m_axi_w_rresp, dut.m_axi_w_rlast
         while True:
-            await RisingEdge(dut.clk)
+            await clock_edge
             self.cycle += 1
-            if not int(dut.rst_n.value):
+            if not int(rst_n.value):
                 self.flush()
                 self._idle()
                 continue
 
             # SAMPLE
-            if int(dut.m_axi_w_arvalid.value) and int(dut.m_axi_w_arready.value):
+            if self.driven[arready] and int(arvalid.value):
                 rid = int(dut.m_axi_w_arid.value)
                 address = int(dut.m_axi_w_araddr.value)
                 length = int(dut.m_axi_w_arlen.value)
@@ -194,10 +204,10 @@ class WeightPort:
                     hold.target = burst
                     hold.started = self.cycle
 
-            rready = int(dut.m_axi_w_rready.value)
-            if self.outstanding() and not rready:
+            ready = int(rready.value)
+            if not ready and self.outstanding():
                 self.violations.append(f"cycle {self.cycle}: RREADY low with reads outstanding")
-            transferred = self.current is not None and int(dut.m_axi_w_rvalid.value) and rready
+            transferred = self.current is not None and self.driven[rvalid] and ready
             if transferred:
                 burst = self.current
                 burst.sent += 1
@@ -208,7 +218,7 @@ class WeightPort:
             self._count(transferred, self.last_stalled, self.last_starved)
 
             # DRIVE
-            dut.m_axi_w_arready.value = int(self.rng.random() >= self.ar_gap)
+            self._drive(arready, int(self.rng.random() >= self.ar_gap))
             self.last_stalled = False
             self.last_starved = False
             if self.current is None and self.stall_per_id:
@@ -230,7 +240,7 @@ class WeightPort:
                     else:
                         self.current = self.queues[rid][0]
             if self.current is None:
-                dut.m_axi_w_rvalid.value = 0
+                self._drive(rvalid, 0)
                 continue
             burst = self.current
             address = burst.address + BEAT * burst.sent
@@ -243,8 +253,8 @@ class WeightPort:
                 self.error_beats.append((address, self.outstanding()))
                 in_flight = [(b.number, b.address) for q in self.queues.values() for b in q]
                 self.error_bursts.append((address, burst.number, edge_number(), sorted(in_flight)))
-            dut.m_axi_w_rid.value = burst.rid
-            dut.m_axi_w_rdata.value = int.from_bytes(self.mem.read(address, BEAT), "little")
-            dut.m_axi_w_rresp.value = resp
-            dut.m_axi_w_rlast.value = int(burst.sent == burst.length)
-            dut.m_axi_w_rvalid.value = 1
+            self._drive(rid_out, burst.rid)
+            rdata.value = int.from_bytes(self.mem.read(address, BEAT), "little")
+            self._drive(rresp, resp)
+            self._drive(rlast, int(burst.sent == burst.length))
+            self._drive(rvalid, 1)
