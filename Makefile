@@ -65,13 +65,11 @@ $(ELAB_TARGETS): elab-%:
 	@BUILD_R=$(call build_of,$*) LANES=$(call lanes_of,$*) yosys -q -c syn/elab.tcl
 
 # TESTS
-# The whole-block models are built first with every job slot, because their
-# builds are the longest path and long unit simulations would otherwise hold
-# the slots. A failed build shows again in its suite. Then every step shares
-# one job pool, and -k lets the other steps finish after a failure, so that
-# one run reports every failure.
+# Every step shares one job pool. A top-level suite waits for its model, and
+# the unit steps take the slots that the models' serial Verilator passes leave
+# free. -k lets the other steps finish after a failure, so that one run
+# reports every failure.
 test:
-	-@$(MAKE) --no-print-directory $(PARALLEL) -k -O test-models
 	@$(MAKE) --no-print-directory $(PARALLEL) -k -O test-all
 
 test-all: test-top test-top-l24 test-unit test-model test-mutants
@@ -114,7 +112,7 @@ R96_TESTS := $(shell sed -n 's/^async def \(test_[a-z0-9_]*\)(dut).*/\1/p' dv/tb
   test_gemv_two_bit_2048 test_k_range test_three_of_four test_scale_per_group test_batch \
   test_error_illegal_code test_reset_mid_job test_registers
 
-TOP_MODELS := model-r0-l96 model-r0-l24 model-r1-l96
+TOP_MODELS := model-r0-l96 model-r0-l24 model-r1-l96 model-r1-l24
 .PHONY: test-models $(TOP_MODELS)
 test-models: $(TOP_MODELS)
 
@@ -137,7 +135,27 @@ $(eval $(call top_suite,top-r1-l96,1,96,R96_TESTS))
 $(foreach build,0 1,$(eval $(call top_suite,top-r$(build)-l96-full,$(build),96,)))
 $(foreach build,0 1,$(eval $(call top_suite,top-r$(build)-l24-full,$(build),24,)))
 
-test-top: top-r0-l96 top-r1-l96
+top-r0-l96 top-r0-l96-full: model-r0-l96
+top-r0-l24 top-r0-l24-full: model-r0-l24
+top-r1-l96 top-r1-l96-full: model-r1-l96
+top-r1-l24-full: model-r1-l24
+
+# Random initial state: the reset tests again at four more seeds, each
+# changing the simulator's initial values and the test stimulus
+SEED_TESTS := test_reset_first_cycle_access test_reset_mid_job
+SEEDS      := 1 2 3 4
+define seed_suite
+.PHONY: top-r0-l96-seed$(1)
+top-r0-l96-seed$(1): model-r0-l96
+	@rm -f $(TOP_BUILD)/top-r0-l96-seed$(1).xml
+	+-@$(MAKE) --no-print-directory -C dv/tb BUILD_R=0 LANES=96 SIM_BUILD=$(TOP_BUILD)/r0_l96 SEED=$(1) \
+	  RESULTS_DIR=$(TOP_BUILD)/r0_l96/results_seed$(1) SUITE_RESULTS=$(TOP_BUILD)/top-r0-l96-seed$(1).xml \
+	  TESTS="$(SEED_TESTS)"
+	@$(PYTHON) dv/check_results.py $(TOP_BUILD)/top-r0-l96-seed$(1).xml
+endef
+$(foreach seed,$(SEEDS),$(eval $(call seed_suite,$(seed))))
+
+test-top: top-r0-l96 top-r1-l96 $(foreach seed,$(SEEDS),top-r0-l96-seed$(seed))
 test-top-l24: top-r0-l24
 
 # Every test on every model, outside CI
@@ -151,9 +169,11 @@ MUTANT_WORK  := $(CURDIR)/build/mutants
 MUTANT_ROWS  := $(shell $(PYTHON) dv/mutants/run.py --list --unit-benches --units $(MUTANT_UNITS))
 MUTANT_IDS   := $(foreach row,$(MUTANT_ROWS),$(word 1,$(subst :, ,$(row))))
 
+# A row also waits for the CI models, so that the longest path, a model and
+# then its suite, gets the job slots first.
 define mutant_row
 .PHONY: mutant-$(1)
-mutant-$(1): unit-$(2)
+mutant-$(1): unit-$(2) | model-r0-l96 model-r0-l24 model-r1-l96
 	+@$(PYTHON) dv/mutants/run.py --rows $(1) --jobs 1 --work $(MUTANT_WORK) > /dev/null || true
 endef
 $(foreach row,$(MUTANT_ROWS),$(eval $(call mutant_row,$(word 1,$(subst :, ,$(row))),$(word 2,$(subst :, ,$(row))))))

@@ -64,7 +64,7 @@ ifneq ($(DUPLICATES),)
 $(error tests defined in more than one module: $(DUPLICATES))
 endif
 
-RESULTS_DIR := $(SIM_BUILD)/results
+RESULTS_DIR ?= $(SIM_BUILD)/results
 RESULT_FILES := $(addprefix $(RESULTS_DIR)/,$(addsuffix .xml,$(TESTS)))
 
 # SUITE
