@@ -6,6 +6,11 @@ LANES   ?= 96
 JOBS    ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
+# Every simulator build compiles the same Verilator runtime and most mutant
+# copies the same model files, so compiler output is cached when ccache is
+# installed (.ci/run installs it)
+export OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
+
 # Builds and widths checked by lint and elab. make test runs build D at both
 # widths and build R at 96 lanes (TEST_BUILDS below).
 BUILDS    ?= 0 1
