@@ -194,3 +194,17 @@ use the same columns.
      - low
      - Known issues are counted apart.
      - ``dv/check_results.py`` in every suite run
+   * - CR-08
+     - With simulator seeds other than the CI seed, top-level runs failed at
+       time 0 or in the first reset (``a_reset_quiet`` of the sequencer,
+       ``a_ram_bound`` of the activation buffer, outputs high 1 ps after
+       ``rst_n`` fell). A clock edge can come out of the random initial
+       state at time 0, and a flop whose reset starts low sees no falling
+       edge, so it keeps its random value until a clock.
+     - medium
+     - The top-level checker keeps every assertion off until the second clock
+       of the first reset, and the testbench sets the reset synchronizer's
+       output high before the first reset so that it falls. The RTL is
+       unchanged, because silicon resets act on the level.
+     - ``test_reset_first_cycle_access`` and ``test_reset_mid_job`` at four
+       more seeds in ``make test`` (``SEEDS``)
