@@ -29,11 +29,18 @@ IGNORE = shutil.ignore_patterns("sim_build*", "__pycache__", "results*.xml", "*.
 FAILED = re.compile(r"cocotb\.regression\s+\S+ failed")
 EXPECTED = {"killed": "killed", "survives": "survived", "equivalent": "survived"}
 
+# Verilator writes its headers just before compiling them and uses a
+# precompiled header, which ccache caches only with these relaxed checks.
+CCACHE_SLOPPINESS = "pch_defines,time_macros,include_file_mtime,include_file_ctime"
+
 
 def read_table():
     with TABLE.open() as handle:
         rows = list(csv.DictReader((line for line in handle if not line.startswith("#")), delimiter="\t"))
     for row in rows:
+        for setting in row["test"].split()[1:]:
+            if not re.fullmatch(r"[A-Z_][A-Z0-9_]*=\S+", setting):
+                raise SystemExit(f"{row['id']}: '{setting}' in the test column is not a make variable setting")
         if row["expect"] not in EXPECTED:
             raise SystemExit(f"{row['id']}: expected outcome '{row['expect']}' is not one of {sorted(EXPECTED)}")
         if row["expect"] != "killed" and not row["reason"].strip():
@@ -121,15 +128,23 @@ def run(row, work_root, timeout, top_gate, top_build_jobs):
     if moved is None:
         return "line gone", ""
 
-    test_dir, _, test_filter = row["test"].partition(":")
-    command = ["make", "-C", test_dir]
+    target, *settings = row["test"].split()
+    test_dir, _, test_filter = target.partition(":")
+    command = ["make", "-C", test_dir] + settings
+    env = dict(os.environ, TMPDIR=os.environ.get("TMPDIR", "/tmp"))
     if test_dir == "dv/tb":
         command.append(f"JOBS={top_build_jobs}")
         if test_filter:
             command.append(f"TESTS={test_filter}")
+
+        # Sources are named relative to dv/tb, so the generated C++ of every
+        # copy is the same outside the planted line and ccache reuses the
+        # objects of the other copies.
+        command.append("SOURCE_ROOT=../..")
+        if shutil.which("ccache"):
+            env.update(OBJCACHE="ccache", CCACHE_SLOPPINESS=CCACHE_SLOPPINESS)
     elif test_filter:
         command.append(f"COCOTB_TEST_FILTER={test_filter}")
-    env = dict(os.environ, TMPDIR=os.environ.get("TMPDIR", "/tmp"))
     gate = top_gate if test_dir == "dv/tb" else None
     if gate:
         gate.acquire()
@@ -184,6 +199,8 @@ def main():
     parser.add_argument("--rows", nargs="*", help="only these rows")
     parser.add_argument("--unit-benches", action="store_true",
                         help="only rows whose test is a unit testbench")
+    parser.add_argument("--top-level", action="store_true",
+                        help="only rows whose test is a top-level test")
     parser.add_argument("--list", action="store_true", help="print id:unit of the selected rows and stop")
     parser.add_argument("--report", action="store_true",
                         help="compare the outcomes already recorded under --work with the table")
@@ -203,6 +220,8 @@ def main():
         rows = [row for row in rows if row["id"] in args.rows]
     if args.unit_benches:
         rows = [row for row in rows if row["test"].startswith("dv/unit/")]
+    if args.top_level:
+        rows = [row for row in rows if row["test"].startswith("dv/tb")]
     if args.list:
         print(" ".join(f"{row['id']}:{row['unit']}" for row in rows))
         return 0
@@ -213,6 +232,9 @@ def main():
     work_root = Path(args.work).resolve()
     if args.prove:
         rows = [row for row in rows if row["expect"] == "equivalent"]
+        if not rows:
+            print("no selected row expects equivalent, so there is nothing to prove")
+            return 1
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
             proofs = list(pool.map(lambda row: prove(row, work_root, args.timeout), rows))
         for row, (result, note) in zip(rows, proofs):

@@ -1,0 +1,54 @@
+# Unit testbench of the table builder (cocotb on Verilator).
+# Without LANES the model check, then the 96-lane build D, 24-lane build D
+# and 96-lane build R models run, each in its own build.
+
+REPO := $(abspath ../../..)
+PYTHON ?= python3
+
+ifeq ($(LANES),)
+
+# A results file left by an earlier run is removed first, because under -j
+# cocotb's own removal can race the check that the file is up to date.
+results = $(REPO)/build/tbl/unit_l$(1)_r$(2)/results.xml
+
+.PHONY: all sim model
+all sim: model
+	rm -f $(call results,96,0) && $(MAKE) LANES=96 BUILD_R=0
+	rm -f $(call results,24,0) && $(MAKE) LANES=24 BUILD_R=0
+	rm -f $(call results,96,1) && $(MAKE) LANES=96 BUILD_R=1
+
+model:
+	$(PYTHON) -m pytest -q -p no:cacheprovider test_tbl_model.py
+
+else
+
+BUILD_R     ?= 0
+BUILD_DIR   ?= $(REPO)/build/tbl/unit_l$(LANES)_r$(BUILD_R)
+SIM         := verilator
+TOPLEVEL_LANG := verilog
+SIM_BUILD   := $(BUILD_DIR)/sim_build
+COCOTB_RESULTS_FILE := $(BUILD_DIR)/results.xml
+SEED        ?= 1
+
+rtl_files = $(addprefix $(REPO)/,$(shell cat $(REPO)/$(1)))
+
+VERILOG_SOURCES := $(call rtl_files,rtl/tbl/files.f) \
+                   $(call rtl_files,dv/checkers/tbl.f)
+
+COCOTB_TOPLEVEL     := prs_tbl
+COCOTB_TEST_MODULES := test_tbl
+
+EXTRA_ARGS += +incdir+$(REPO)/rtl/include
+EXTRA_ARGS += -GLANES=$(LANES) -GBUILD_R=$(BUILD_R)
+EXTRA_ARGS += --assert --x-assign unique --x-initial unique
+# make lint runs Verilator -Wall on these files, so the simulation build leaves
+# lint and style warnings to it.
+EXTRA_ARGS += -Wno-lint -Wno-style
+BUILD_ARGS += $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(shell nproc))
+COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
+export COCOTB_RANDOM_SEED := $(SEED)
+export LANES BUILD_R
+
+include $(shell cocotb-config --makefiles)/Makefile.sim
+
+endif
