@@ -213,27 +213,83 @@ file, and a row whose text is gone or repeated is reported as "line gone".
 Note that many rows repeat a reset assignment that a flush branch also makes,
 so a shift by exactly the distance between two copies would go unnoticed.
 
-The ``expect`` column holds ``killed``, ``survives`` (a listed survivor, with
+The ``expect`` column holds ``killed``, ``survives`` (a waived survivor, with
 its reason) or ``equivalent`` (proved, with the proof named in the reason).
 A run fails when any outcome differs from it, in either direction, so the
-table is updated whenever a row changes its outcome.
+table is updated whenever a row changes its outcome. The ``test`` column
+names a testbench directory, optionally a test after a colon, and then any
+make variables the run needs (``dv/tb:test_k_range LANES=24``).
 
-``make test`` runs the rows whose test is a unit testbench (``wf``, ``dec``,
-``act``, ``lut``, ``dq`` and ``cor``, 24 rows), each after its unit's testbench has
-passed in the same run. The ten rows of ``seq`` and ``tbl`` name a top-level
-test, so each needs a whole-block model of its own, and they run in
-``make mutants`` outside CI. Each of them builds the whole block (about 5
-CPU-minutes at 96 lanes) before its test, so the ten rows would about double
-the test step's CPU time, which the two-core budget does not leave room for.
-Run one after the other on the development machine while it was shared with
-other jobs, they took 66 minutes.
+Catching tests
+~~~~~~~~~~~~~~
 
-The whole table was run with ``dv/mutants/run.py`` on copies of the committed
-tree, the unit rows two at a time and the ``seq`` and ``tbl`` rows one at a
-time. Later edits moved the lines of M05, M06, M09, M13, M16, M20, M21 and
-M28 to other copies of repeated text, so their recorded lines were updated,
-and the ``wf`` and ``lut`` rows among them were run again with the same
-outcomes.
+Every unit's rows run against a unit testbench, except those of the
+sequencer, which has none. ``MUTANT_UNITS`` in the ``Makefile`` sets the units
+whose rows ``make test`` runs, each row after its unit's tests have passed in
+the same run. ``make mutants`` runs every row.
+
+- The table builder's rows (M05, M12, M20, M27) run the 96-lane build D model
+  of its unit testbench (``dv/unit/tbl``). The testbench plays the sequencer,
+  the activation unit and the array. It checks every table write against the
+  entries computed from the q values, the bank order and ownership, the slice
+  chunks of build R, and that freed scratchpad bytes are never read again,
+  because it overwrites them at once. Before, these rows ran
+  ``test_gemv_two_bit_2048`` on a whole-block model.
+- The sequencer's rows (M01, M08, M15, M16, M23, M30) run one top-level test
+  each on a 24-lane build D copy of the whole block, the shortest test that
+  kills the row. The runner names the sources of a copy relative to
+  ``dv/tb`` and compiles through ccache when it is installed, so a copy's
+  generated C++ differs from that of the unplanted tree only where the
+  planted line is, and its model build reuses the other objects. In one such
+  build 101 of 103 compiles were cache hits. Without ccache every copy builds
+  the whole block.
+
+Cost
+~~~~
+
+The figures below were measured with ``dv/mutants/run.py`` on copies of the
+committed tree while the machine ran other jobs (load average 30 to 44 on
+eight cores), so they are upper bounds of an idle machine's times.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - How run
+     - Wall time
+     - CPU time
+   * - 24 unit testbench rows of ``wf``, ``dec``, ``act``, ``lut``, ``dq``,
+       ``cor``
+     - ``--unit-benches --jobs 3``
+     - 1582 s
+     - 2156 s
+   * - 4 rows of ``tbl``
+     - ``--units tbl --jobs 2``
+     - 154 s
+     - 207 s
+   * - 6 rows of ``seq``
+     - one at a time, two compile jobs
+     - 710 s
+     - not measured
+   * - the 24-lane model of the committed tree, without ccache
+     - ``make -C dv/tb model``, three compile jobs
+     - 231 s
+     - 207 s
+
+The first ``seq`` copy took 407 s, because a checker had changed since the
+cache was filled and the whole block was compiled again. The other five
+took 41 to 119 s each, of which about 30 s is the Verilator run and the
+model build and the rest is the test up to its first failure. The first
+copy built warms the cache for the others only if they start after it.
+
+Outcomes
+~~~~~~~~
+
+Every row was run on copies of the committed tree: the unit testbench rows
+three at a time, the ``tbl`` rows with the testbench as committed, and the
+``seq`` rows after the last change to the top-level testbench. Every outcome
+matched the table. Recorded lines that had moved (M02, M12, M17, M24) were
+updated to the committed files.
 
 .. list-table:: ``dv/mutants/run.py``, every row
    :header-rows: 1
@@ -242,275 +298,215 @@ outcomes.
      - Unit
      - Kind
      - Test
-     - Runs in
      - Outcome
      - Expected
    * - M01
      - ``seq``
      - control
-     - ``dv/tb:test_gemv_two_bit_2048``
-     - ``make mutants``
+     - ``dv/tb:test_gemv_two_bit_2048 LANES=24``
      - killed
      - killed
    * - M02
      - ``wf``
      - control
      - ``dv/unit/wf``
-     - CI
      - killed
      - killed
    * - M03
      - ``dec``
      - control
      - ``dv/unit/dec``
-     - CI
      - killed
      - killed
    * - M04
      - ``act``
      - control
      - ``dv/unit/act``
-     - CI
      - killed
      - killed
    * - M05
      - ``tbl``
      - control
-     - ``dv/tb:test_gemv_two_bit_2048``
-     - ``make mutants``
+     - ``dv/unit/tbl LANES=96``
      - survived
      - equivalent
    * - M06
      - ``lut``
      - control
      - ``dv/unit/lut``
-     - CI
      - killed
      - killed
    * - M07
      - ``dq``
      - control
      - ``dv/unit/dq``
-     - CI
      - killed
      - killed
    * - M08
      - ``seq``
      - control
-     - ``dv/tb:test_k_range``
-     - ``make mutants``
+     - ``dv/tb:test_k_range LANES=24``
      - killed
      - killed
    * - M09
      - ``wf``
      - control
      - ``dv/unit/wf``
-     - CI
      - killed
      - killed
    * - M10
      - ``dec``
      - control
      - ``dv/unit/dec``
-     - CI
      - killed
      - killed
    * - M11
      - ``act``
      - control
      - ``dv/unit/act``
-     - CI
      - survived
-     - survives
+     - equivalent
    * - M12
      - ``tbl``
      - control
-     - ``dv/tb:test_gemv_two_bit_2048``
-     - ``make mutants``
+     - ``dv/unit/tbl LANES=96``
      - survived
      - equivalent
    * - M13
      - ``lut``
      - control
      - ``dv/unit/lut``
-     - CI
      - killed
      - killed
    * - M14
      - ``dq``
      - control
      - ``dv/unit/dq``
-     - CI
      - killed
      - killed
    * - M15
      - ``seq``
      - control
-     - ``dv/tb:test_error_ring_access``
-     - ``make mutants``
+     - ``dv/tb:test_error_ring_access LANES=24``
      - killed
      - killed
    * - M16
      - ``seq``
      - datapath
-     - ``dv/tb:test_gemv_two_bit_2048``
-     - ``make mutants``
+     - ``dv/tb:test_registers LANES=24``
      - killed
      - killed
    * - M17
      - ``wf``
      - datapath
      - ``dv/unit/wf``
-     - CI
      - killed
      - killed
    * - M18
      - ``dec``
      - datapath
      - ``dv/unit/dec``
-     - CI
      - killed
      - killed
    * - M19
      - ``act``
      - datapath
      - ``dv/unit/act``
-     - CI
      - killed
      - killed
    * - M20
      - ``tbl``
      - datapath
-     - ``dv/tb:test_gemv_two_bit_2048``
-     - ``make mutants``
+     - ``dv/unit/tbl LANES=96``
      - survived
-     - survives
+     - equivalent
    * - M21
      - ``lut``
      - datapath
      - ``dv/unit/lut``
-     - CI
      - killed
      - killed
    * - M22
      - ``dq``
      - datapath
      - ``dv/unit/dq``
-     - CI
      - survived
      - survives
    * - M23
      - ``seq``
      - datapath
-     - ``dv/tb:test_error_descriptor_field``
-     - ``make mutants``
+     - ``dv/tb:test_error_descriptor_field LANES=24``
      - killed
      - killed
    * - M24
      - ``wf``
      - datapath
      - ``dv/unit/wf``
-     - CI
      - killed
      - killed
    * - M25
      - ``dec``
      - datapath
      - ``dv/unit/dec``
-     - CI
      - killed
      - killed
    * - M26
      - ``act``
      - datapath
      - ``dv/unit/act``
-     - CI
      - killed
      - killed
    * - M27
      - ``tbl``
      - datapath
-     - ``dv/tb:test_gemv_two_bit_2048``
-     - ``make mutants``
+     - ``dv/unit/tbl LANES=96``
      - killed
      - killed
    * - M28
      - ``lut``
      - datapath
      - ``dv/unit/lut``
-     - CI
      - survived
-     - survives
+     - equivalent
    * - M29
      - ``dq``
      - datapath
      - ``dv/unit/dq``
-     - CI
      - killed
      - killed
    * - M30
      - ``seq``
      - datapath
-     - ``dv/tb:test_gemv_two_bit_2048``
-     - ``make mutants``
+     - ``dv/tb:test_gemv_two_bit_2048 LANES=24``
      - killed
      - killed
    * - M31
      - ``cor``
      - control
      - ``dv/unit/cor``
-     - CI
      - killed
      - killed
    * - M32
      - ``cor``
      - control
      - ``dv/unit/cor``
-     - CI
      - killed
      - killed
    * - M33
      - ``cor``
      - datapath
      - ``dv/unit/cor``
-     - CI
      - survived
-     - survives
+     - equivalent
    * - M34
      - ``cor``
      - datapath
      - ``dv/unit/cor``
-     - CI
      - killed
      - killed
-A later draw added four rows in the correction unit (M31 to M34, with
-``draw.py --units cor --count 4 --seed perseus-cor``), committed before they
-ran. Three are killed. M33 sets the reset value of an offset bank's read tag,
-which is read only while its valid bit is set, and the valid bit is set only
-when the tag is loaded, so it is argued equivalent without a proof.
 
-Of the first 30 rows, 24 are killed. M05 and M12 survive simulation and are proved
-equivalent with eqy. M11, M20, M22 and M28 survive and are argued equivalent
-without a proof. Every row built and every line was found. No row is waived,
-so under the sign-off rule the four unproved survivors still count against
-the table.
-
-Four rows were caught only after a change to the test side, because
-``test_gemv_two_bit_2048`` runs a single job and never has a second row block
-waiting to commit:
-
-- M08 lets a second commit out before dequantize reports the first one.
-  ``test_k_range`` queues five jobs, and ``a_commit_in_order`` in
-  ``prs_dq_chk`` fails.
-- M15 swaps the record and halt states after an error.
-  ``test_error_ring_access`` fails a completion record write, and the
-  watchdog sees no interrupt.
-- M23 sets the upper bits of the location that the descriptor check reports.
-  ``test_error_descriptor_field`` finds the completion record differing from
-  the model.
-- M16 inverts the reset test of the register read channel, so no read
-  response leaves. ``read_reg`` and ``write_reg`` fail after 2,000 cycles, so
-  the row's test fails on its first register read.
+Of the 34 rows, 27 are killed, six are proved equivalent and one, M22, is a
+waived survivor. Every row built and every line was found.
 
 Survivors and equivalence proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -518,45 +514,56 @@ Survivors and equivalence proofs
 eqy cuts both designs at every net that has the same name on both sides and
 proves each partition on its own. A register that differs only in states
 where nobody reads it therefore shows up as a difference in its own
-partition. For M05 and M12 we left the mutated register, and the nets that
+partition. For each proof we left the mutated register, and the nets that
 qualify its readers, unmatched, and gave the partitions that then hold them
 to PDR (``abc pdr`` through SymbiYosys), which finds the inductive invariant
 by itself. eqy's SAT strategy proves the other partitions. The setups are in
-``dv/mutants/eqy``, and ``dv/mutants/run.py --prove`` repeats them. Both
-proofs hold for ``prs_tbl`` at its default parameters (build D, 96 lanes).
-As a check that the setup can fail, the M05 setup with the killed row M27
-planted in ``prs_tbl_entries`` instead was run too, and eqy failed it.
+``dv/mutants/eqy``, and ``make -C dv/mutants prove`` repeats them (through
+``dv/mutants/run.py --prove``). A RAM is read as the ASAP7 macro, declared as
+a black box, so its contents stay out of the proof and eqy proves its inputs
+equal instead. As a check that the setup can fail, the M05 setup with the
+killed row M27 planted in ``prs_tbl_entries`` instead was run too, and eqy
+failed it. The first M20 and M11 setups also failed, with counterexamples in
+which a qualifying net had been left matched, which is why those nets are
+now unmatched.
 
 - M05 sets ``prs_tbl_done_s4`` in reset. It is read only with
   ``prs_tbl_group_valid_s4``, which stays false until the load from stage 3
-  that also loads ``prs_tbl_done_s4``. Proved with ``prs_tbl_done_s4``,
-  ``prs_tbl_left_s4`` and the group valid and last nets unmatched.
+  that also loads ``prs_tbl_done_s4``. Proved on ``prs_tbl`` (build D, 96
+  lanes) with ``prs_tbl_done_s4``, ``prs_tbl_left_s4`` and the group valid
+  and last nets unmatched.
 - M12 sets ``prs_tbl_cmd_last_token`` in reset. It is read only when the
   held command is loaded, which needs ``prs_tbl_cmd_full``, and only the
-  accept that loads the token sets that flag. Proved with the token, the
-  full flag, its next value and the load unmatched.
+  accept that loads the token sets that flag. Proved on ``prs_tbl`` with the
+  token, the full flag, its next value and the load unmatched.
 - M20 sets ``prs_tbl_chunk_s0`` to all ones at a flush, which also clears
-  ``prs_tbl_active_s0``, and every use of the chunk index is qualified by
-  ``prs_tbl_issue_s0``. eqy with the chunk index and the active flag
-  unmatched did not prove it, because the slice chunk, address and remainder
-  nets computed from the index differ while the stage is idle and are
-  partition boundaries. A proof needs them unmatched too, which we have not
-  run.
+  ``prs_tbl_active_s0``. The index is read only through nets that need the
+  active flag, and the command load that sets the flag clears the index.
+  Proved on ``prs_tbl`` with the index, the active flag, the load, the issue
+  and take strobes and the nets computed from the index unmatched, in 7.5
+  minutes.
 - M11 loads ``prs_act_st_slot``, ``prs_act_st_code`` and ``prs_act_st_loc``
-  on cycles where ``prs_act_st_valid`` stays low. In every cycle with the
-  valid high the fields carry the same values, and the only reader
-  (``prs_seq_job``) samples them with it. An earlier eqy run on
-  ``prs_act_absmax`` with the fields masked by the valid did not prove it,
-  because eqy cuts the design at the matched valid register and loses its
-  link to the load condition. It was not run again with that register
-  unmatched.
-- M22 gives a zero product an all-ones exponent. Every reader of a
-  ``prs_dq_fmul`` result is another ``prs_dq_fmul``, whose zero test looks at
-  the significand product only, or ``prs_dq_bf16``, which tests zero on the
-  significand only. A proof needs ``prs_dq`` with the product pipeline
-  registers of every ``prs_dq_fmul`` unmatched, which we have not run.
+  on cycles where ``prs_act_st_valid`` stays low. Its only reader,
+  ``prs_seq_job``, samples them with the valid. The proof wraps
+  ``prs_act_absmax`` in ``prs_act_absmax_view``, whose status outputs are the
+  fields masked by the valid, and leaves the four status registers unmatched,
+  with the four view outputs in one partition so that the valid stays inside
+  it.
 - M28 sets the fraction fill bits of a direct group value in
-  ``prs_lut_acc``. Since build R gained the correction entries, that line is
-  in the integer branch, which ``prs_lut`` builds only without corrections,
-  that is in build D, where ``FRAC_W`` = 0 and the fill is empty. The row is
-  therefore argued equivalent in both builds. It was not run through eqy.
+  ``prs_lut_acc``. That line is in the integer branch, which ``prs_lut``
+  builds only without corrections, that is in build D, where ``FRAC_W`` = 0
+  and the fill is empty. Proved on ``prs_lut_acc`` at its default parameters,
+  which are those ``prs_lut`` gives it in build D at 96 lanes, with every net
+  matched. The 24-lane parameters (``QUARTERS`` = 4) were not run.
+- M33 sets the reset value of the read tag of offset bank 1 in
+  ``prs_cor_meta``. The tag is compared only while its valid bit is set or to
+  clear that bit, and the bit is set only when the tag is loaded. Proved with
+  the tag and its valid bit unmatched, in under a minute.
+- M22 is waived. It gives a zero product of ``prs_dq_fmul`` an all-ones
+  exponent. Every reader of a product is another ``prs_dq_fmul``, whose zero
+  test looks at the significand product only, or ``prs_dq_bf16``, which tests
+  zero on the significand only, so we argue it equivalent. A proof needs
+  ``prs_dq`` with the product pipeline registers of every ``prs_dq_fmul``
+  unmatched and the multipliers inside the partitions, which we have not run.
+  The argument rests on the readers of the committed tree, so the row must
+  be run again when dequantize changes.
