@@ -57,7 +57,13 @@ Test plan
        access, a weight error with 15 other bursts in flight in the current
        and the next job, non-finite activations and scales, illegal codes and
        stream lengths, an error found early in the next job, several errors
-       in one job
+       in one job. After every abort in these tests RESUME runs a job with
+       B * K = 65,536 (two rows, batch 2, 8 or 4), which completes only if
+       the abort freed the whole scratchpad. The descriptor checks are the
+       exception: in ``test_error_fields_a`` to ``_c`` only the last single
+       field check is followed by such a job and the others by a small one,
+       and ``test_long_error_fields_full`` follows every check with one
+       under ``PRS_LONG=1``
    * - Reset
      - ``test_reset_mid_job``, ``test_reset_mid_output_writes``,
        ``test_reset_first_cycle_access``, ``test_reset_sixteen_bursts``,
@@ -65,7 +71,9 @@ Test plan
    * - Targets
      - ``test_target_port_busy``, ``test_port_engine_idle``,
        ``test_target_array_use``, ``test_target_batch8``,
-       ``test_target_packing_change``
+       ``test_target_packing_change`` (at 96 lanes with N = 2,048, and at
+       24 lanes with N = 512, where every lane row enters the array once per
+       quarter pass)
    * - 24 lanes
      - ``make test-top-l24``: main path, error, reset and packing-change
        tests at ``LANES`` = 24 (``L24_TESTS`` in the ``Makefile``), and
@@ -76,16 +84,20 @@ Test plan
        residuals, E4M3 corners, batch 1, 4 and 8, per-group cancellation and
        double rounding, flags clear against build D, errors 0x25 and 0x26
        and their rank, reset mid-job, and the accumulator worst case at
-       K = 32,768. The correction unit, the array and dequantize testbenches
-       run build R models too
+       K = 32,768. The range ends run with offsets and residuals on.
+       ``test_r_n_one`` (N = 1 in batch 1, 4 and 8) and ``test_r_k_16448``
+       take every packing in every scale mode, ``test_r_k_32768`` the
+       five-trit and three-of-four packings in every scale mode, and
+       ``test_r_n_32768`` and ``test_r_n_65536`` (K = 128) each packing and
+       each scale mode once. ``test_r_fence`` runs a FENCE job on the
+       previous job's outputs, and ``test_r_error_output_write`` an output
+       write error followed by a full-scratchpad job. The correction unit,
+       the array and dequantize testbenches run build R models too
    * - Invariants
      - the decoder's ``invariant_codes`` (all 243 legal and 13 illegal
        bytes, all 32 three-of-four codes, all two-bit codes),
        ``make formal`` (no weight beat lost, duplicated or reordered, bounded),
        ``make model`` (reorder and tile buffer protocols)
-
-Not written yet: a build R job with FENCE, and an output write error in
-build R.
 
 Coverage
 --------

@@ -11,7 +11,7 @@ from prs_model import numerics as nm
 from prs_model import packing as pk
 from prs_model import reference as rf
 from prs_model import stream as st
-from test_top import RING_BASE, RING_SLOTS, expect_codes, resume_and_check
+from test_top import RING_BASE, RING_SLOTS, abort_then_resume, expect_codes, full_job, resume_and_check
 
 AFFINE = jb.FLAG_IRQ | jb.FLAG_AFFINE
 RESIDUALS = jb.FLAG_IRQ | jb.FLAG_RESIDUALS
@@ -209,6 +209,87 @@ async def test_r_random_mix(dut):
     expect_codes(outcomes, [0] * len(images))
 
 
+# RANGE ENDS
+
+def pairing(i):
+    """Packing and scale mode of case i. Over nine cases every packing meets every scale mode."""
+    return pk.PACKINGS[(i + i // 3) % 3], st.SCALE_MODES[i % 3]
+
+
+@cocotb.test()
+async def test_r_n_one(dut):
+    """N = 1 at K = 128 in batch 1, 4 and 8, every packing in every scale mode, offsets and residuals on."""
+    tb = await start(dut, 181)
+    images = []
+    for i in range(9):
+        packing, scale_mode = pairing(i)
+        images.append(tb.factory.make(1, 128, packing, scale_mode, batch=(1, 4, 8)[i // 3], flags=BOTH,
+                                      residuals={"fill": 0.8, "duplicate": 0.2}))
+    outcomes = await tb.run_jobs(images)
+    expect_codes(outcomes, [0] * len(images))
+
+
+@cocotb.test()
+async def test_r_n_32768(dut):
+    """N = 32,768 at K = 128, offsets and residuals on: five-trit per group and three-of-four per tensor."""
+    tb = await start(dut, 182)
+    images = [tb.factory.make(32768, 128, pk.PACK_5TRIT, st.SCALE_GROUP_MODE, flags=BOTH),
+              tb.factory.make(32768, 128, pk.PACK_3OF4, st.SCALE_TENSOR, flags=BOTH)]
+    outcomes = await tb.run_jobs(images)
+    expect_codes(outcomes, [0, 0])
+
+
+@cocotb.test()
+async def test_r_n_65536(dut):
+    """N = 65,536 at K = 128, two-bit per row, offsets and residuals on."""
+    tb = await start(dut, 183)
+    outcomes = await tb.run_jobs([tb.factory.make(65536, 128, pk.PACK_2BIT, st.SCALE_ROW, flags=BOTH)])
+    expect_codes(outcomes, [0])
+
+
+@cocotb.test()
+async def test_r_k_16448(dut):
+    """K = 16,448 with N of 3 to 8, every packing in every scale mode, offsets and residuals on."""
+    tb = await start(dut, 184)
+    images = []
+    for i in range(9):
+        packing, scale_mode = pairing(i)
+        images.append(tb.factory.make(int(tb.rng.integers(3, 9)), 16448, packing, scale_mode, flags=BOTH,
+                                      residuals={"fill": 0.8, "tail": 0.3}))
+    outcomes = await tb.run_jobs(images)
+    expect_codes(outcomes, [0] * len(images))
+
+
+@cocotb.test()
+async def test_r_k_32768(dut):
+    """K = 32,768 with N of 3 to 8, five-trit and three-of-four in every scale mode, offsets and residuals on.
+
+    Two-bit at this K runs in test_r_worst_accumulator.
+    """
+    tb = await start(dut, 185)
+    images = [tb.factory.make(int(tb.rng.integers(3, 9)), 32768, packing, scale_mode, flags=BOTH,
+                              residuals={"fill": 0.8, "tail": 0.3})
+              for packing in (pk.PACK_5TRIT, pk.PACK_3OF4) for scale_mode in st.SCALE_MODES]
+    outcomes = await tb.run_jobs(images)
+    expect_codes(outcomes, [0] * len(images))
+
+
+# FENCE
+
+@cocotb.test()
+async def test_r_fence(dut):
+    """A FENCE job with offsets and residuals reads the outputs of the job before it as activations."""
+    tb = await start(dut, 186)
+    first = tb.factory.make(300, 400, pk.PACK_5TRIT, st.SCALE_ROW, batch=3, flags=BOTH)
+    d = first.desc
+    second = tb.factory.make(40, 300, pk.PACK_3OF4, st.SCALE_GROUP_MODE, batch=3, flags=BOTH | jb.FLAG_FENCE,
+                             inputs_at=(d.y_addr, d.y_stride))
+    outcomes = await tb.run_jobs([first, second])
+    expect_codes(outcomes, [0, 0])
+    for t, token in enumerate(outcomes[1].quant):
+        assert any(token.q), f"token {t} of the FENCE job quantized to zero"
+
+
 # PER-GROUP CANCELLATION
 
 @cocotb.test()
@@ -390,6 +471,21 @@ async def test_r_error_edges(dut):
     assert [b.block for b in outcomes[0].blocks] == [0, 1]
     outcomes = await resume_and_check(tb, [after])
     expect_codes(outcomes, [0])
+
+
+@cocotb.test()
+async def test_r_error_output_write(dut):
+    """SLVERR on an output write of row block 1 of three, per group with offsets and residuals.
+
+    Row block 0 is written, nothing after it, and RESUME runs a full-scratchpad
+    build R job.
+    """
+    tb = await start(dut, 168)
+    image = tb.factory.make(700, 400, pk.PACK_2BIT, st.SCALE_GROUP_MODE, batch=2, flags=BOTH)
+    d = image.desc
+    tb.add_fault("write", d.y_addr + d.y_stride + 512 + 192)
+    failed = await abort_then_resume(tb, [image], jb.ERR_Y_WRITE, after=[full_job(tb, 1, flags=BOTH)])
+    assert [b.block for b in failed.blocks] == [0]
 
 
 async def halted_job(tb, images, code):

@@ -5,35 +5,9 @@ from env import now_cycle
 from prs_model import job as jb
 from prs_model import packing as pk
 from prs_model import stream as st
-from test_top import RING_BASE, RING_SLOTS, expect_codes, first_cycle, resume_and_check, start
+from test_top import (RING_BASE, RING_SLOTS, abort_then_resume, expect_codes, first_cycle, full_job,
+                      resume_and_check, start)
 from wport import Hold
-
-FULL_SHAPES = ((2, 32768), (8, 8192), (4, 16384))
-
-
-def full_job(tb, index=0):
-    """A small-N job with B * K = 65,536, which needs the whole scratchpad."""
-    batch, k = FULL_SHAPES[index % len(FULL_SHAPES)]
-    return tb.factory.make(2, k, pk.PACKINGS[index % 3], st.SCALE_MODES[index % 3], batch=batch)
-
-
-async def abort_then_resume(tb, images, code, location=None, index=0, after=None):
-    """Run images, the last of which must fail with code, then the job after it once RESUME is written.
-
-    The job after is a full-scratchpad job unless given. Returns the outcome
-    of the failing job.
-    """
-    after = after or full_job(tb, index)
-    outcomes = await tb.run_jobs(images + [after])
-    expect_codes(outcomes, [0] * (len(images) - 1) + [code])
-    failed = outcomes[-1]
-    if location is not None:
-        assert failed.location == location, f"model location {failed.location:#x}, test expects {location:#x}"
-    tb.clear_faults()
-    outcomes = await resume_and_check(tb, [after])
-    expect_codes(outcomes, [0])
-    await tb.clear_irq()
-    return failed
 
 
 def stream_byte(image, tile_index, group):
@@ -135,7 +109,7 @@ async def descriptor_fields(tb, part, every_full=False):
         edit(bad.desc)
         tb.log.info("descriptor with %s", name)
         full = every_full or index == chosen[-1]
-        after = None if full else tb.factory.make(8, 256, pk.PACKINGS[index % 3], st.SCALE_MODES[index % 3])
+        after = None if full else [tb.factory.make(8, 256, pk.PACKINGS[index % 3], st.SCALE_MODES[index % 3])]
         await abort_then_resume(tb, [bad], code, offset, index, after)
 
     rng = tb.rng
@@ -149,7 +123,7 @@ async def descriptor_fields(tb, part, every_full=False):
         cases[first][1](bad.desc)
         tb.log.info("descriptor with %s and %s", cases[first][0], cases[second][0])
         await abort_then_resume(tb, [bad], cases[first][2], cases[first][3], pairs,
-                              None if every_full else tb.factory.make(8, 256))
+                                None if every_full else [tb.factory.make(8, 256)])
         pairs += 1
 
 

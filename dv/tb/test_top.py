@@ -203,7 +203,7 @@ async def test_resume_not_halted(dut):
     bad.desc.k = 100
     outcomes = await tb.run_jobs([bad])
     expect_codes(outcomes, [jb.ERR_K])
-    good = tb.factory.make(20, 300)
+    good = full_job(tb)
     tb.place(good)
     head = tb.write_descriptors([good])
     await tb.write_reg(jb.REG_RING_HEAD, head)
@@ -640,6 +640,15 @@ async def test_zero_middle_token(dut):
 
 # ERRORS
 
+FULL_SHAPES = ((2, 32768), (8, 8192), (4, 16384))
+
+
+def full_job(tb, index=0, flags=jb.FLAG_IRQ):
+    """A job of two rows with B * K = 65,536, which needs the whole scratchpad."""
+    batch, k = FULL_SHAPES[index % len(FULL_SHAPES)]
+    return tb.factory.make(2, k, pk.PACKINGS[index % 3], st.SCALE_MODES[index % 3], batch=batch, flags=flags)
+
+
 async def resume_and_check(tb, images):
     await tb.clear_irq()
     await tb.write_reg(jb.REG_CTRL, 0x3)
@@ -651,9 +660,44 @@ async def resume_and_check(tb, images):
     return outcomes
 
 
+async def abort_then_resume(tb, images, code, location=None, index=0, after=None):
+    """Run images, the last of which must fail with code, then the jobs after it once RESUME is written.
+
+    The jobs after are one full-scratchpad job unless given, so every abort
+    must have freed the scratchpad. Returns the outcome of the failing job.
+    """
+    after = after or [full_job(tb, index)]
+    outcomes = await tb.run_jobs(images + after)
+    expect_codes(outcomes, [0] * (len(images) - 1) + [code])
+    failed = outcomes[-1]
+    if location is not None:
+        assert failed.location == location, f"model location {failed.location:#x}, test expects {location:#x}"
+    tb.clear_faults()
+    outcomes = await resume_and_check(tb, after)
+    expect_codes(outcomes, [0] * len(after))
+    await tb.clear_irq()
+    return failed
+
+
+async def resume_full(tb, queued=(), index=0, flags=jb.FLAG_IRQ):
+    """After an abort, queue a full-scratchpad job behind the queued jobs while halted, then RESUME.
+
+    The job is made only now, so the test's stimulus up to the abort does not
+    change with it.
+    """
+    full = full_job(tb, index, flags)
+    tb.clear_faults()
+    tb.place(full)
+    await tb.write_reg(jb.REG_RING_HEAD, tb.write_descriptors([full]))
+    images = list(queued) + [full]
+    outcomes = await resume_and_check(tb, images)
+    expect_codes(outcomes, [0] * len(images))
+    await tb.clear_irq()
+
+
 @cocotb.test()
 async def test_error_illegal_code(dut):
-    """Two-bit code 3 in row block 1, then RESUME runs the job queued behind it."""
+    """Two-bit code 3 in row block 1, then RESUME runs the job queued behind it and a full-scratchpad job."""
     tb = await start(dut, 41)
     bad = tb.factory.make(600, 1000)
     after = tb.factory.make(50, 500)
@@ -665,21 +709,19 @@ async def test_error_illegal_code(dut):
     outcomes = await tb.run_jobs([bad, after])
     expect_codes(outcomes, [jb.ERR_W_CODE])
     assert outcomes[0].location == d.w_addr + tile.weight_start * 64 + 77
-    outcomes = await resume_and_check(tb, [after])
-    expect_codes(outcomes, [0])
+    await resume_full(tb, [after])
 
 
 @cocotb.test()
 async def test_error_descriptor_field(dut):
-    """K below 128 in the second of three jobs."""
+    """K below 128 in the second of three jobs. After RESUME the third runs, then a full-scratchpad job."""
     tb = await start(dut, 42)
     images = [tb.factory.make(20, 300) for _ in range(3)]
     images[1].desc.k = 100
     outcomes = await tb.run_jobs(images)
     expect_codes(outcomes, [0, jb.ERR_K])
     assert outcomes[1].location == 0x08
-    outcomes = await resume_and_check(tb, images[2:])
-    expect_codes(outcomes, [0])
+    await resume_full(tb, images[2:], 1)
 
 
 @cocotb.test()
@@ -697,47 +739,52 @@ async def test_error_weight_slverr(dut):
     assert tb.wport.error_beats, "the faulted beat was never read"
     address, outstanding = tb.wport.error_beats[0]
     assert outstanding >= 16, f"only {outstanding} bursts outstanding when the error beat returned"
+    await resume_full(tb, index=2)
 
 
 @cocotb.test()
 async def test_error_stream_length(dut):
-    """A short stream and a long one, each followed by a good job."""
+    """A short stream and a long one, each followed by a full-scratchpad job."""
     tb = await start(dut, 44)
     short = tb.factory.make(300, 500, w_len_delta=-3)
     good = tb.factory.make(10, 200)
     outcomes = await tb.run_jobs([short, good])
     expect_codes(outcomes, [jb.ERR_W_SHORT])
-    outcomes = await resume_and_check(tb, [good])
-    expect_codes(outcomes, [0])
+    await resume_full(tb, [good], 0)
     long = tb.factory.make(300, 500, w_len_delta=5)
     outcomes = await tb.run_jobs([long])
     expect_codes(outcomes, [jb.ERR_W_LONG])
+    assert outcomes[0].location == long.desc.w_addr + len(long.stream)
+    await resume_full(tb, index=1)
 
 
 @cocotb.test()
 async def test_error_activation(dut):
-    """A NaN in token 1, then SLVERR on an activation beat."""
+    """A NaN in token 1, then SLVERR on an activation beat, each followed by a full-scratchpad job."""
     tb = await start(dut, 45)
     image = tb.factory.make(30, 700, batch=2)
     image.tokens[1][333] = 0x7FC0
     outcomes = await tb.run_jobs([image])
     expect_codes(outcomes, [jb.ERR_X_NONFINITE])
-    await tb.clear_irq()
-    await tb.write_reg(jb.REG_CTRL, 0x3)
+    assert outcomes[0].location == image.desc.x_addr + image.desc.x_stride + 2 * 333
+    await resume_full(tb, index=0)
     image = tb.factory.make(30, 700, batch=2)
     tb.faults.d_read.add(image.desc.x_addr + image.desc.x_stride + 128)
     outcomes = await tb.run_jobs([image])
     expect_codes(outcomes, [jb.ERR_X_READ])
+    await resume_full(tb, index=1)
 
 
 @cocotb.test()
 async def test_error_output_write(dut):
-    """SLVERR on an output write of row block 1 of three."""
+    """SLVERR on an output write of row block 1 of three, then a full-scratchpad job."""
     tb = await start(dut, 46)
     image = tb.factory.make(700, 400)
     tb.faults.write.add(image.desc.y_addr + 512 + 128)
     outcomes = await tb.run_jobs([image])
     expect_codes(outcomes, [jb.ERR_Y_WRITE])
+    assert [b.block for b in outcomes[0].blocks] == [0]
+    await resume_full(tb, index=2)
 
 
 @cocotb.test()
@@ -759,13 +806,18 @@ async def test_error_abort_frees_scratchpad(dut):
 
 @cocotb.test()
 async def test_error_write_then_next_job(dut):
-    """SLVERR on the last output write of a job, with a job without FENCE queued behind it."""
+    """SLVERR on the last output write of a job, with a job without FENCE queued behind it.
+
+    After RESUME the queued job runs, then a full-scratchpad job.
+    """
     tb = await start(dut, 48)
     first = tb.factory.make(300, 400)
     second = tb.factory.make(20, 200)
     tb.faults.write.add(first.desc.y_addr + 2 * 299 - (2 * 299) % 64)
     outcomes = await tb.run_jobs([first, second])
     expect_codes(outcomes, [jb.ERR_Y_WRITE])
+    assert [b.block for b in outcomes[0].blocks] == [0]
+    await resume_full(tb, [second])
 
 
 @cocotb.test()
@@ -798,9 +850,7 @@ async def test_error_last_tile_held(dut):
         assert outcomes[0].location == want[1] and not outcomes[0].blocks
         written = output_writes(tb, first)
         assert not written, f"{fault}: output bursts written before the error: {written[:4]}"
-        tb.faults.w_read.clear()
-        await tb.clear_irq()
-        await tb.write_reg(jb.REG_CTRL, 0x3)
+        await resume_full(tb, index=int(fault == "slverr"))
 
 
 @cocotb.test()
@@ -820,6 +870,7 @@ async def test_error_write_holds_next_block(dut):
     late = [(address, length) for address, length in output_writes(tb)
             if address < high and address + 64 * (length + 1) > low]
     assert not late, f"row block 1 written after row block 0 failed: {late[:4]}"
+    await resume_full(tb, index=1)
 
 
 @cocotb.test()
@@ -835,8 +886,8 @@ async def test_error_first_in_order(dut):
     tb.faults.w_read.add(d.w_addr + tile.weight_start * 64 + 12 * 64)
     outcomes = await tb.run_jobs([image])
     expect_codes(outcomes, [jb.ERR_W_CODE])
-    await tb.clear_irq()
-    await tb.write_reg(jb.REG_CTRL, 0x3)
+    assert outcomes[0].location == d.w_addr + tile.weight_start * 64 + 3 * 64 + 10
+    await resume_full(tb, index=0)
 
     image = tb.factory.make(300, 1000, pk.PACK_2BIT, st.SCALE_GROUP_MODE, batch=8)
     d = image.desc
@@ -847,24 +898,28 @@ async def test_error_first_in_order(dut):
     image.stream = bytes(stream)
     outcomes = await tb.run_jobs([image])
     expect_codes(outcomes, [jb.ERR_W_SCALE])
+    assert outcomes[0].location == d.w_addr + tiles[0].scale_start * 64 + 2 * 100
+    await resume_full(tb, index=1)
 
 
 @cocotb.test()
 async def test_error_ring_access(dut):
-    """SLVERR on a descriptor read, then on a completion record write."""
+    """SLVERR on a descriptor read, then on a completion record write, each followed by a full-scratchpad job."""
     tb = await start(dut, 52)
     images = [tb.factory.make(20, 300) for _ in range(2)]
     tb.faults.d_read.add(tb.model.slot_address(1))
     outcomes = await tb.run_jobs(images)
     expect_codes(outcomes, [0, jb.ERR_DESC_READ])
-    tb.faults.d_read.clear()
-    await tb.clear_irq()
-    await tb.write_reg(jb.REG_CTRL, 0x3)
+    assert not outcomes[1].tag_known
+    await resume_full(tb, index=0)
 
     image = tb.factory.make(20, 300)
-    tb.faults.write.add(tb.model.slot_address(tb.model.head))
+    slot = tb.model.slot_address(tb.model.head)
+    tb.faults.write.add(slot)
     outcomes = await tb.run_jobs([image])
     expect_codes(outcomes, [jb.ERR_REC_WRITE])
+    assert outcomes[0].location == slot
+    await resume_full(tb, index=1)
 
 
 @cocotb.test()
@@ -1050,10 +1105,15 @@ def lane_rows(image):
     return [groups for tile in st.tile_layout(d.n, d.k, d.packing, d.scale) for groups in st.lane_row_groups(tile)]
 
 
+def array_entries(tb, image):
+    """Lane rows a job sends into the array: one per pass, every token, and four quarter passes at 24 lanes."""
+    quarters = {96: 1, 24: 4}[tb.config.lanes]
+    return quarters * image.desc.batch * len(lane_rows(image))
+
+
 def array_monitor(tb):
     array = ArrayMonitor(tb.dut)
     assert array.present, f"dut.u_lut.{ArrayMonitor.SIGNAL} is missing, so lookups cannot be counted"
-    assert tb.config.lanes == 96, f"lane rows are counted for 96 lanes, the build has {tb.config.lanes}"
     return array
 
 
@@ -1062,6 +1122,7 @@ async def test_target_array_use(dut):
     """Three-of-four batch 1 at K = N = 2,048, 180-cycle latency, no stalls: lookups per job cycle."""
     tb = await start(dut, 74, w_stall=0.0, w_spread=0, w_shuffle=False)
     array = array_monitor(tb)
+    assert tb.config.lanes == 96, f"the target counts lookups of 96 lanes, the build has {tb.config.lanes}"
     image = tb.factory.make(2048, 2048, pk.PACK_3OF4, st.SCALE_ROW)
     outcomes = await tb.run_jobs([image])
     expect_codes(outcomes, [0])
@@ -1081,17 +1142,21 @@ async def test_target_packing_change(dut):
     """Seven queued target-shape jobs whose packings run through every ordered pair of packings.
 
     Idle cycles are counted between the last lane row of one job and the first
-    of the next.
+    of the next. At 24 lanes each lane row enters once per quarter pass, so
+    the count runs from the last quarter pass of one job to the first of the
+    next. The jobs there have 512 rows instead of 2,048, because the array
+    takes four times as long over each row.
     """
     tb = await start(dut, 75, w_stall=0.0, w_spread=0, w_shuffle=False)
     array = array_monitor(tb)
     order = [pk.PACK_2BIT, pk.PACK_5TRIT, pk.PACK_3OF4, pk.PACK_2BIT, pk.PACK_3OF4, pk.PACK_5TRIT, pk.PACK_2BIT]
-    images = [tb.factory.make(2048, 2048, packing, st.SCALE_ROW) for packing in order]
+    rows = 2048 if tb.config.lanes == 96 else 512
+    images = [tb.factory.make(rows, 2048, packing, st.SCALE_ROW) for packing in order]
     outcomes = await tb.run_jobs(images)
     expect_codes(outcomes, [0] * len(images))
-    counts = [len(lane_rows(image)) for image in images]
+    counts = [array_entries(tb, image) for image in images]
     assert len(array.entries) == sum(counts), \
-        f"{len(array.entries)} lane rows entered the array, the model's tiles have {sum(counts)}"
+        f"{len(array.entries)} lane rows entered the array, the model's tiles give {sum(counts)}"
     gaps = []
     end = 0
     for i in range(len(images) - 1):
@@ -1101,7 +1166,7 @@ async def test_target_packing_change(dut):
         tb.log.info("%s: %d cycles without a lane row between the jobs", pair, idle)
         gaps.append((idle, pair))
     worst, pair = max(gaps)
-    report_target("packing_change", f"{worst} idle cycles at worst ({pair})", "<= 64")
+    report_target("packing_change", f"{worst} idle cycles at worst ({pair}) at {tb.config.lanes} lanes", "<= 64")
     over = [f"{pair} {idle}" for idle, pair in gaps if idle > 64]
     assert not over, f"more than 64 idle cycles at a packing change: {', '.join(over)}"
 
