@@ -243,13 +243,19 @@ the same run. ``make mutants`` runs every row.
 - The table builder's rows (M05, M12, M20, M27) run the 96-lane build D model
   of its unit testbench (``dv/unit/tbl``). The testbench plays the sequencer,
   the activation unit and the array. It checks every table write against the
-  entries computed from the q values, the bank order and ownership, the slice
-  chunks of build R, and that freed scratchpad bytes are never read again,
-  because it overwrites them at once. Before, these rows ran
-  ``test_gemv_two_bit_2048`` on a whole-block model.
+  entries computed from the q values, the bank order and ownership, the freed
+  byte counts and, in build R, the slice chunks. It overwrites freed
+  scratchpad bytes at once and drives random data on the read port outside
+  the read latency, so a table built from freed or mistimed bytes fails the
+  entry check. One test flushes in the middle of a pass and then runs new
+  jobs. Before, these rows ran ``test_gemv_two_bit_2048`` on a whole-block
+  model.
 - The sequencer's rows (M01, M08, M15, M16, M23, M30) run one top-level test
-  each on a 24-lane build D copy of the whole block, the shortest test that
-  kills the row. The runner names the sources of a copy relative to
+  each on a 24-lane build D copy of the whole block, a short test that kills
+  the row. The five tests named pass on the 24-lane model without a planted
+  line, although three of them (``test_registers``,
+  ``test_error_ring_access`` and ``test_error_descriptor_field``) are not in
+  ``L24_TESTS``. The runner names the sources of a copy relative to
   ``dv/tb`` and compiles through ccache when it is installed, so a copy's
   generated C++ differs from that of the unplanted tree only where the
   planted line is, and its model build reuses the other objects. In one such
@@ -531,7 +537,8 @@ qualify its readers, unmatched, and gave the partitions that then hold them
 to PDR (``abc pdr`` through SymbiYosys), which finds the inductive invariant
 by itself. eqy's SAT strategy proves the other partitions. The setups are in
 ``dv/mutants/eqy``, and ``make -C dv/mutants prove`` repeats them (through
-``dv/mutants/run.py --prove``). A RAM is read as the ASAP7 macro, declared as
+``dv/mutants/run.py --prove``). It proved all six in 1,008 s, two at a time
+on the loaded machine described under Cost. A RAM is read as the ASAP7 macro, declared as
 a black box, so its contents stay out of the proof and eqy proves its inputs
 equal instead. As a check that the setup can fail, the M05 setup with the
 killed row M27 planted in ``prs_tbl_entries`` instead was run too, and eqy
