@@ -285,20 +285,20 @@ eight cores), so they are upper bounds of an idle machine's times.
      - ``--units tbl --jobs 2``
      - 154 s
      - 207 s
-   * - 6 rows of ``seq``
+   * - 6 rows of ``seq``, cache warm
      - one at a time, two compile jobs
-     - 710 s
+     - 249 s
      - not measured
    * - the 24-lane model of the committed tree, without ccache
      - ``make -C dv/tb model``, three compile jobs
      - 231 s
      - 207 s
 
-The first ``seq`` copy took 407 s, because a checker had changed since the
-cache was filled and the whole block was compiled again. The other five
-took 41 to 119 s each, of which about 30 s is the Verilator run and the
-model build and the rest is the test up to its first failure. The first
-copy built warms the cache for the others only if they start after it.
+A ``seq`` row took 30 to 78 s, of which about 30 s is the Verilator run
+and the model build and the rest is the test up to its first failure. In an
+earlier run a checker had changed since the cache was filled, so the first
+copy compiled the whole block again and took 407 s. The first copy built
+warms the cache for the others only if they start after it.
 
 Outcomes
 ~~~~~~~~
