@@ -266,7 +266,7 @@ Cost
 ~~~~
 
 The figures below were measured with ``dv/mutants/run.py`` on copies of the
-committed tree while the machine ran other jobs (load average 30 to 44 on
+committed tree while the machine ran other jobs (load average 30 to 50 on
 eight cores), so they are upper bounds of an idle machine's times.
 
 .. list-table::
