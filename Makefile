@@ -10,6 +10,7 @@ export TMPDIR ?= /tmp
 # copies the same model files, so compiler output is cached when ccache is
 # installed (.ci/run installs it)
 export OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 
 # Builds and widths checked by lint and elab. make test runs build D at both
 # widths and build R at 96 lanes (TEST_BUILDS below).
@@ -37,7 +38,7 @@ endif
 UNITS := $(sort $(notdir $(patsubst %/Makefile,%,$(wildcard dv/unit/*/Makefile))))
 
 .PHONY: all lint elab test test-all test-model test-unit test-top test-top-l24 test-top-l24-full test-top-full \
-  test-mutants coverage synth model formal mutants pnr clean
+  test-mutants coverage synth model formal mutants mutants-prove pnr clean
 
 all: lint elab test
 
@@ -108,7 +109,8 @@ TOP_BUILD := $(CURDIR)/build/tb
 L24_TESTS := test_gemv_two_bit_2048 test_k_range test_n_range test_five_trit test_three_of_four \
   test_scale_per_tensor test_scale_per_group test_batch test_mixed_packings_queued \
   test_error_illegal_code test_error_weight_slverr test_error_abort_frees_scratchpad \
-  test_reset_mid_job test_reset_first_cycle_access test_target_packing_change
+  test_reset_mid_job test_reset_first_cycle_access test_target_packing_change \
+  test_registers test_error_ring_access test_error_descriptor_field
 
 # Build R runs its own tests and a main-path subset of build D's on the
 # 96-lane model, so CI keeps to its time budget. make test-top-full runs every
@@ -169,7 +171,7 @@ test-top-l24-full: top-r0-l24-full top-r1-l24-full
 
 # Planted test bugs of the units whose tests pass, each on its own copy. A row
 # runs only after its unit's testbench passed in the same run.
-MUTANT_UNITS ?= wf dec act lut dq cor
+MUTANT_UNITS ?= wf dec act lut dq cor tbl
 MUTANT_WORK  := $(CURDIR)/build/mutants
 MUTANT_ROWS  := $(shell $(PYTHON) dv/mutants/run.py --list --unit-benches --units $(MUTANT_UNITS))
 MUTANT_IDS   := $(foreach row,$(MUTANT_ROWS),$(word 1,$(subst :, ,$(row))))
@@ -183,8 +185,21 @@ mutant-$(1): unit-$(2) | model-r0-l96 model-r0-l24 model-r1-l96
 endef
 $(foreach row,$(MUTANT_ROWS),$(eval $(call mutant_row,$(word 1,$(subst :, ,$(row))),$(word 2,$(subst :, ,$(row))))))
 
-test-mutants: $(addprefix mutant-,$(MUTANT_IDS))
-	$(PYTHON) dv/mutants/run.py --report --rows $(MUTANT_IDS) --work $(MUTANT_WORK)
+# The sequencer's rows run top-level tests on 24-lane copies of the whole
+# block, after the 24-lane suite that holds those tests has passed. M16 goes
+# first, so the others build from its compiler cache.
+MUTANT_TOP_ROWS := $(shell $(PYTHON) dv/mutants/run.py --list --top-level --units seq)
+MUTANT_TOP_IDS  := $(foreach row,$(MUTANT_TOP_ROWS),$(word 1,$(subst :, ,$(row))))
+
+define mutant_top_row
+.PHONY: mutant-$(1)
+mutant-$(1): top-r0-l24 $(if $(filter-out M16,$(1)),| mutant-M16)
+	+@$(PYTHON) dv/mutants/run.py --rows $(1) --jobs 1 --work $(MUTANT_WORK) > /dev/null || true
+endef
+$(foreach id,$(MUTANT_TOP_IDS),$(eval $(call mutant_top_row,$(id))))
+
+test-mutants: $(addprefix mutant-,$(MUTANT_IDS) $(MUTANT_TOP_IDS))
+	$(PYTHON) dv/mutants/run.py --report --rows $(MUTANT_IDS) $(MUTANT_TOP_IDS) --work $(MUTANT_WORK)
 
 # LINE, BRANCH AND COVER-PROPERTY COVERAGE
 coverage:
@@ -204,9 +219,12 @@ formal:
 	  $(MAKE) -C $$dir || exit 1; \
 	done
 
-# PLANTED TEST BUGS, EVERY ROW
+# PLANTED TEST BUGS, EVERY ROW, AND THE EQUIVALENCE PROOFS
 mutants:
 	$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
+
+mutants-prove:
+	$(MAKE) -C dv/mutants prove
 
 # LAYOUT
 # There is no layout flow yet, because the 24-lane engine is far above the
