@@ -60,7 +60,7 @@ repository, or says that none does yet.
      - high
      - An error drains the issued AXI traffic and then clears every unit's
        control state before the error record is written.
-     - ``test_error_abort_frees_scratchpad``, and the error tests of ``test_errors.py``, each followed by a job that must complete. A B * K = 65,536 job after every descriptor-field abort runs only under ``PRS_LONG=1`` (``test_long_error_fields_full``).
+     - ``test_error_abort_frees_scratchpad``, and every abort test of ``test_top.py`` and ``test_errors.py``, each abort followed by a B * K = 65,536 job that must complete.
    * - DR-07
      - SLVERR on the last write response of job j arrived after job j + 1
        had written outputs.

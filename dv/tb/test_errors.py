@@ -129,28 +129,20 @@ async def descriptor_fields(tb, part, every_full=False):
 
 @cocotb.test()
 async def test_error_fields_a(dut):
-    """A third of the descriptor checks, then two descriptors with two bad fields."""
-    await descriptor_fields(await start(dut, 101), 0)
+    """A third of the descriptor checks, then two descriptors with two bad fields, each followed by a full-scratchpad job."""
+    await descriptor_fields(await start(dut, 101), 0, every_full=True)
 
 
 @cocotb.test()
 async def test_error_fields_b(dut):
-    """The second third of the descriptor checks, then two descriptors with two bad fields."""
-    await descriptor_fields(await start(dut, 102), 1)
+    """The second third of the descriptor checks, then two descriptors with two bad fields, each followed by a full-scratchpad job."""
+    await descriptor_fields(await start(dut, 102), 1, every_full=True)
 
 
 @cocotb.test()
 async def test_error_fields_c(dut):
-    """The last third of the descriptor checks, then two descriptors with two bad fields."""
-    await descriptor_fields(await start(dut, 103), 2)
-
-
-@cocotb.test()
-async def test_long_error_fields_full(dut):
-    """Every descriptor check, each followed by a full-scratchpad job. Runs with PRS_LONG=1."""
-    tb = await start(dut, 105)
-    for part in range(3):
-        await descriptor_fields(tb, part, every_full=True)
+    """The last third of the descriptor checks, then two descriptors with two bad fields, each followed by a full-scratchpad job."""
+    await descriptor_fields(await start(dut, 103), 2, every_full=True)
 
 
 @cocotb.test()
