@@ -85,11 +85,13 @@ written. Units read job fields from it by the slot number of a command.
      - seq to each unit
      - tile command ``[PRS_TC_W-1:0]``, in stream order
 
-The tiler pushes one tile command into all consumer FIFOs in the same cycle,
-when all have room. Tile fields follow the tiling of the interface
-specification. ``ms_beats``, ``mo_beats``, ``mr_beats`` and ``wt_beats`` are
-the beats of the four parts of the tile, and ``lrows`` is the number of lane
-rows (``rows`` unpacked, ``ceil(rows / 3)`` packed), so no unit divides.
+The tiler pushes one tile command into all consumer queues in the same
+cycle, when all have room. The queues share one store of eight commands, and
+each keeps its own read pointer and level. Tile fields follow the tiling of
+the interface specification. ``ms_beats``, ``mo_beats``, ``mr_beats`` and
+``wt_beats`` are the beats of the four parts of the tile, and ``lrows`` is the
+number of lane rows (``rows`` unpacked, ``ceil(rows / 3)`` packed), so no unit
+divides.
 
 Status back to the sequencer (pulses):
 
@@ -139,7 +141,8 @@ Data streams
      - Payload
    * - ``prs_wf_*``
      - wf to dec
-     - 512-bit beat, RRESP, slot, ``last`` on the job's final beat
+     - 512-bit beat, RRESP (SLVERR for either error response), slot,
+       ``last`` on the job's final beat
    * - ``prs_dec_lr_*``
      - dec to lut
      - 768-bit lane row, 96 groups, ``lrows`` per tile
@@ -310,7 +313,12 @@ waiting for their last beat, so each ID's queue reduces to a lap count. R
 beats are written at (slot, beat) through two beat-parity banks with a
 three-entry skid each, and the drain reads the head slot in issue order. The
 weight fetch counts the beats of each burst itself. RLAST is only checked by
-an assertion. ``prs_wf_idle`` means that no burst is outstanding on the port.
+an assertion. A beat can be drained once it has passed the R register and is
+neither in the write stage nor in its bank's skid. The drain slot is the
+oldest busy one, so while its burst is still arriving, its ID's beat count
+says which of its beats have passed. Each beat keeps only bit 1 of its RRESP,
+because the decoder reads no other, so an error beat reaches the decoder as
+SLVERR. ``prs_wf_idle`` means that no burst is outstanding on the port.
 It is registered, so it follows the last beat by one cycle. A flush does not
 wait for the drain, and beats not yet drained are discarded.
 

@@ -1,13 +1,20 @@
 // Bound checker of the tile command generator.
 module prs_seq_tiler_chk #(
-    parameter integer TC_W = 102
+    parameter integer TC_W    = 102,
+    parameter integer USERS   = 4,
+    parameter integer DEPTH   = 8,
+    parameter integer PTR_W   = 3,
+    parameter integer COUNT_W = 4
 ) (
-    input wire            clk,
-    input wire            rst_n,
-    input wire            flush,
-    input wire            push,
-    input wire            all_ready,
-    input wire [TC_W-1:0] tile_out
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire                     flush,
+    input wire                     push,
+    input wire                     all_ready,
+    input wire [         TC_W-1:0] tile_out,
+    input wire [        PTR_W-1:0] write_ptr,
+    input wire [  USERS*PTR_W-1:0] user_read,
+    input wire [USERS*COUNT_W-1:0] user_count
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared constants, few used here
@@ -44,6 +51,26 @@ module prs_seq_tiler_chk #(
   a_push_all :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> all_ready);
 
+  // Every queue reads the shared store behind the one write pointer, so its
+  // read pointer plus its level lands on the write pointer, and no level
+  // passes the depth. Otherwise a tile would be overwritten before a slow
+  // consumer took it.
+  genvar user;
+  generate
+    for (user = 0; user < USERS; user = user + 1) begin : g_user
+      wire [COUNT_W-1:0] count = user_count[user*COUNT_W+:COUNT_W];
+      wire [PTR_W-1:0] read_ptr = user_read[user*PTR_W+:PTR_W];
+      wire [COUNT_W-1:0] reach = {1'b0, read_ptr} + count;
+
+      a_level_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) count <= DEPTH[COUNT_W-1:0]);
+
+      a_level_meets_write :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (reach % DEPTH[COUNT_W-1:0]) == {1'b0, write_ptr});
+    end
+  endgenerate
+
   // TILE FIELDS
   a_shape :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
@@ -79,12 +106,19 @@ module prs_seq_tiler_chk #(
 endmodule
 
 bind prs_seq_tiler prs_seq_tiler_chk #(
-    .TC_W(TC_W)
+    .TC_W   (TC_W),
+    .USERS  (USERS),
+    .DEPTH  (DEPTH),
+    .PTR_W  (PTR_W),
+    .COUNT_W(COUNT_W)
 ) u_prs_seq_tiler_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .flush    (flush),
-    .push     (push),
-    .all_ready(all_ready),
-    .tile_out (tile_out)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (flush),
+    .push      (push),
+    .all_ready (all_ready),
+    .tile_out  (tile_out),
+    .write_ptr (write_ptr),
+    .user_read (user_read),
+    .user_count(user_count)
 );

@@ -201,7 +201,9 @@ module prs_wf_chk #(
   reg [SLOT_W-1:0] id_slot[0:IDS-1][0:LAPS-1];
   reg track_seen;
   reg [511:0] track_data;
+  /* verilator lint_off UNUSEDSIGNAL */  // the beat stream keeps only the error bit
   reg [1:0] track_resp;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [SLOT_W-1:0] r_slot = id_slot[r_index][id_head[r_index]];
   wire [POS_W-1:0] r_pos = burst_base[r_slot] + {{(POS_W - 8) {1'b0}}, id_beats[r_index]};
 
@@ -241,7 +243,7 @@ module prs_wf_chk #(
   a_tracked_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
       (out_fire && out_beats == track_pos) |->
-      track_seen && (prs_wf_data == track_data) && (prs_wf_resp == track_resp));
+      track_seen && (prs_wf_data == track_data) && (prs_wf_resp == {track_resp[1], 1'b0}));
 
   a_no_output_ahead :
   assert property (@(posedge clk) disable iff (!rst_n) out_beats <= issued_beats);

@@ -1,5 +1,6 @@
 // Bound checker of the weight fetch reorder buffer.
 module prs_wf_rob_chk #(
+    parameter integer ENTRY_W     = 9,
     parameter integer SLOTS       = 32,
     parameter integer FLIGHT      = 16,
     parameter integer BURST_BEATS = 16,
@@ -16,7 +17,7 @@ module prs_wf_rob_chk #(
     input wire [            SLOTS-1:0] slot_pend,
     input wire [         FLIGHT_W-1:0] flight,
     input wire                         flight_full,
-    input wire [SLOTS*BURST_BEATS-1:0] beat_ready,
+    input wire                         beat_ready,
     input wire                         r_valid_s1,
     input wire [           SLOT_W-1:0] r_slot_s1,
     input wire [           BEAT_W-1:0] r_beat_s1,
@@ -24,15 +25,47 @@ module prs_wf_rob_chk #(
     input wire                         drain_room,
     input wire [    SLOT_W+BEAT_W-1:0] drain_entry,
     input wire [                  1:0] bank_write,
+    input wire [  2*(ENTRY_W - 1)-1:0] bank_waddr,
     input wire [                  1:0] skid_push,
     input wire [                  1:0] skid_in_ready
 );
 
-  localparam integer ENTRY_W = SLOT_W + BEAT_W;
   localparam [FLIGHT_W-1:0] FLIGHT_MAX = FLIGHT[FLIGHT_W-1:0];
+
+  // WRITTEN BEATS
+  // The design derives a beat's presence in its bank from the arrival counts,
+  // s2 and the skids. This map records it directly: set by the bank write,
+  // cleared by the drain read.
+  reg [SLOTS*BURST_BEATS-1:0] written;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written <= {SLOTS * BURST_BEATS{1'b0}};
+    end else if (flush) begin
+      written <= {SLOTS * BURST_BEATS{1'b0}};
+    end else begin
+      if (bank_write[0]) begin
+        written[{bank_waddr[0+:ENTRY_W-1], 1'b0}] <= 1'b1;
+      end
+      if (bank_write[1]) begin
+        written[{bank_waddr[ENTRY_W-1+:ENTRY_W-1], 1'b1}] <= 1'b1;
+      end
+      if (drain_go) begin
+        written[drain_entry] <= 1'b0;
+      end
+    end
+  end
 
   // Disable iff samples rst_n on the clock, which the design flops use asynchronously.
   /* verilator lint_off SYNCASYNCNET */
+
+  a_ready_is_written :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_ready == written[drain_entry]);
+
+  a_write_unwritten :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!bank_write[0] || !written[{bank_waddr[0+:ENTRY_W-1], 1'b0}])
+      && (!bank_write[1] || !written[{bank_waddr[ENTRY_W-1+:ENTRY_W-1], 1'b1}]));
 
   // SLOT OWNERSHIP
   a_alloc_free_slot :
@@ -44,15 +77,15 @@ module prs_wf_rob_chk #(
   a_r_into_pending_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       r_valid_s1 |-> slot_busy[r_slot_s1] && slot_pend[r_slot_s1]
-      && !beat_ready[{r_slot_s1, r_beat_s1}]);
+      && !written[{r_slot_s1, r_beat_s1}]);
 
   a_ready_implies_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      drain_go |-> slot_busy[drain_entry[ENTRY_W-1:BEAT_W]] && beat_ready[drain_entry]);
+      drain_go |-> slot_busy[drain_entry[ENTRY_W-1:BEAT_W]] && written[drain_entry]);
 
   a_flush_frees_slots :
   assert property (@(posedge clk) disable iff (!rst_n)
-      flush |=> (slot_busy == {SLOTS{1'b0}}) && (beat_ready == {SLOTS * BURST_BEATS{1'b0}}));
+      flush |=> (slot_busy == {SLOTS{1'b0}}) && (written == {SLOTS * BURST_BEATS{1'b0}}));
 
   // BURSTS IN FLIGHT
   // Slots outnumber the bursts the port may hold, so the count alone limits
@@ -87,6 +120,7 @@ module prs_wf_rob_chk #(
 endmodule
 
 bind prs_wf_rob prs_wf_rob_chk #(
+    .ENTRY_W    (ENTRY_W),
     .SLOTS      (SLOTS),
     .FLIGHT     (FLIGHT),
     .BURST_BEATS(BURST_BEATS),
@@ -111,6 +145,7 @@ bind prs_wf_rob prs_wf_rob_chk #(
     .drain_room   (prs_wf_drain_room),
     .drain_entry  (prs_wf_drain_entry),
     .bank_write   (prs_wf_bank_write),
+    .bank_waddr   ({prs_wf_bank_waddr[1], prs_wf_bank_waddr[0]}),
     .skid_push    ({g_bank[1].push, g_bank[0].push}),
     .skid_in_ready({g_bank[1].skid_in_ready, g_bank[0].skid_in_ready})
 );

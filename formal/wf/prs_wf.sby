@@ -20,10 +20,10 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-bmc: read_slang --top prs_wf_formal -I rtl/include rtl/common/prs_fifo.v rtl/common/prs_ram_sp.v rtl/wf/prs_wf_issue.v rtl/wf/prs_wf_rob.v rtl/wf/prs_wf_out.v rtl/wf/prs_wf.v prs_wf_formal.sv
-cover: read_slang --top prs_wf_formal -I rtl/include rtl/common/prs_fifo.v rtl/common/prs_ram_sp.v rtl/wf/prs_wf_issue.v rtl/wf/prs_wf_rob.v rtl/wf/prs_wf_out.v rtl/wf/prs_wf.v prs_wf_formal.sv
-prove: read_slang --top prs_wf_formal -I rtl/include rtl/common/prs_fifo.v rtl/common/prs_ram_sp.v rtl/wf/prs_wf_issue.v rtl/wf/prs_wf_rob.v rtl/wf/prs_wf_out.v rtl/wf/prs_wf.v prs_wf_formal.sv
-bmc_no_flush: read_slang -D PRS_WF_FORMAL_NO_FLUSH --top prs_wf_formal -I rtl/include rtl/common/prs_fifo.v rtl/common/prs_ram_sp.v rtl/wf/prs_wf_issue.v rtl/wf/prs_wf_rob.v rtl/wf/prs_wf_out.v rtl/wf/prs_wf.v prs_wf_formal.sv
+bmc: read_slang -D PRS_WF_FORMAL --top prs_wf_formal -I rtl/include rtl/common/prs_fifo.v rtl/common/prs_ram_sp.v rtl/wf/prs_wf_issue.v rtl/wf/prs_wf_rob.v rtl/wf/prs_wf_out.v rtl/wf/prs_wf.v prs_wf_formal.sv
+cover: read_slang -D PRS_WF_FORMAL --top prs_wf_formal -I rtl/include rtl/common/prs_fifo.v rtl/common/prs_ram_sp.v rtl/wf/prs_wf_issue.v rtl/wf/prs_wf_rob.v rtl/wf/prs_wf_out.v rtl/wf/prs_wf.v prs_wf_formal.sv
+prove: read_slang -D PRS_WF_FORMAL --top prs_wf_formal -I rtl/include rtl/common/prs_fifo.v rtl/common/prs_ram_sp.v rtl/wf/prs_wf_issue.v rtl/wf/prs_wf_rob.v rtl/wf/prs_wf_out.v rtl/wf/prs_wf.v prs_wf_formal.sv
+bmc_no_flush: read_slang -D PRS_WF_FORMAL -D PRS_WF_FORMAL_NO_FLUSH --top prs_wf_formal -I rtl/include rtl/common/prs_fifo.v rtl/common/prs_ram_sp.v rtl/wf/prs_wf_issue.v rtl/wf/prs_wf_rob.v rtl/wf/prs_wf_out.v rtl/wf/prs_wf.v prs_wf_formal.sv
 prep -top prs_wf_formal
 
 [files]

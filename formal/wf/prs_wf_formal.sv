@@ -229,7 +229,7 @@ module prs_wf_formal #(
   a_tracked_beat :
   assert property (@(posedge clk)
       !(rst_n && !flush && out_fire && emitted == track_pos)
-      || (track_seen && out_data == track_data && out_resp == track_resp));
+      || (track_seen && out_data == track_data && out_resp == {track_resp[1], 1'b0}));
 
   a_no_beat_from_nowhere :
   assert property (@(posedge clk) !rst_n || (emitted <= received));

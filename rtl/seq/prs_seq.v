@@ -338,7 +338,7 @@ module prs_seq #(
   wire [        15:0] fetch_index;
   wire                fetch_desc_valid;
   wire                check_valid;
-  wire [PRS_JI_W-1:0] check_info;
+  wire [PRS_JI_W-1:0] desc_info;
   wire [         7:0] check_code;
   wire [  ADDR_W-1:0] check_loc;
 
@@ -379,8 +379,8 @@ module prs_seq #(
       .desc_resp (fetch_r_resp),
       .desc_addr (fetch_ar_addr),
       .desc_index(fetch_index),
+      .desc_info (desc_info),
       .out_valid (check_valid),
-      .out_info  (check_info),
       .out_code  (check_code),
       .out_loc   (check_loc)
   );
@@ -400,8 +400,9 @@ module prs_seq #(
           .rst_n        (rst_n),
           .flush        (seq_flush),
           .alloc        (slot_alloc[slot]),
+          .capture      (fetch_desc_valid && (alloc_slot == slot)),
+          .capture_info (desc_info),
           .load         (slot_load[slot]),
-          .load_info    (check_info),
           .load_code    (check_code),
           .load_loc     (check_loc),
           .release_slot (slot_release[slot]),

@@ -16,10 +16,10 @@ module prs_seq_check #(
     input wire [      15:0] desc_index,
 
     // RESULT
-    output reg              out_valid,
-    output reg [  JI_W-1:0] out_info,
-    output reg [       7:0] out_code,
-    output reg [ADDR_W-1:0] out_loc
+    output reg  [  JI_W-1:0] desc_info,
+    output reg               out_valid,
+    output reg  [       7:0] out_code,
+    output reg  [ADDR_W-1:0] out_loc
 );
 
   // The shared tables are included whole, so most entries go unused here.
@@ -57,6 +57,28 @@ module prs_seq_check #(
   wire read_bad = (desc_resp == PRS_RESP_SLVERR) || (desc_resp == PRS_RESP_DECERR);
   wire model_bad = (BUILD_R == 0) && (flags[PRS_FLAG_AFFINE] || flags[PRS_FLAG_RESIDUALS]);
 
+  // JOB RECORD
+  // The slot takes the record straight from the beat. Legal addresses,
+  // lengths and strides are whole beats, and a job that fails its checks never
+  // runs, so their low six bits are not kept.
+  always @(*) begin
+    desc_info                      = {JI_W{1'b0}};
+    desc_info[PRS_JI_BATCH+:4]     = batch[3:0];
+    desc_info[PRS_JI_N+:17]        = rows[16:0];
+    desc_info[PRS_JI_K+:16]        = cols[15:0];
+    desc_info[PRS_JI_PACK+:2]      = packing[1:0];
+    desc_info[PRS_JI_SMODE+:2]     = scale[1:0];
+    desc_info[PRS_JI_FLAGS+:4]     = flags[3:0];
+    desc_info[PRS_JI_W_ADDR+6+:34] = w_addr[39:6];
+    desc_info[PRS_JI_W_LEN+6+:26]  = w_len[31:6];
+    desc_info[PRS_JI_X_ADDR+6+:34] = x_addr[39:6];
+    desc_info[PRS_JI_X_STRIDE+6+:26] = x_stride[31:6];
+    desc_info[PRS_JI_Y_ADDR+6+:34] = y_addr[39:6];
+    desc_info[PRS_JI_Y_STRIDE+6+:26] = y_stride[31:6];
+    desc_info[PRS_JI_TAG+:32]      = read_bad ? 32'd0 : tag;
+    desc_info[PRS_JI_INDEX+:16]    = desc_index;
+  end
+
   // STAGE 1: FIELD FAILURES
   reg fail_read_s1;
   reg fail_batch_s1;
@@ -74,8 +96,6 @@ module prs_seq_check #(
   reg fail_y_stride_s1;
   reg fail_y_addr_s1;
   reg fail_rsvd_hi_s1;
-  reg [ADDR_W-1:0] addr_s1;
-  reg [JI_W-1:0] info_s1;
   reg valid_s1;
 
   always @(posedge clk or negedge rst_n) begin
@@ -104,22 +124,6 @@ module prs_seq_check #(
       fail_y_stride_s1 <= (y_stride[5:0] != 6'd0) || ((batch > 8'd1) && (y_stride < {13'd0, y_need}));
       fail_y_addr_s1 <= (y_addr[5:0] != 6'd0) || addr_high_y;
       fail_rsvd_hi_s1 <= (reserved_hi != 64'd0);
-      addr_s1 <= desc_addr;
-
-      info_s1[PRS_JI_BATCH+:4] <= batch[3:0];
-      info_s1[PRS_JI_N+:17] <= rows[16:0];
-      info_s1[PRS_JI_K+:16] <= cols[15:0];
-      info_s1[PRS_JI_PACK+:2] <= packing[1:0];
-      info_s1[PRS_JI_SMODE+:2] <= scale[1:0];
-      info_s1[PRS_JI_FLAGS+:4] <= flags[3:0];
-      info_s1[PRS_JI_W_ADDR+:40] <= w_addr[39:0];
-      info_s1[PRS_JI_W_LEN+:32] <= w_len;
-      info_s1[PRS_JI_X_ADDR+:40] <= x_addr[39:0];
-      info_s1[PRS_JI_X_STRIDE+:32] <= x_stride;
-      info_s1[PRS_JI_Y_ADDR+:40] <= y_addr[39:0];
-      info_s1[PRS_JI_Y_STRIDE+:32] <= y_stride;
-      info_s1[PRS_JI_TAG+:32] <= read_bad ? 32'd0 : tag;
-      info_s1[PRS_JI_INDEX+:16] <= desc_index;
     end
   end
 
@@ -188,10 +192,9 @@ module prs_seq_check #(
 
   always @(posedge clk) begin
     if (valid_s1) begin
-      out_info <= info_s1;
       if (fail_read_s1) begin
         out_code <= PRS_ERR_DESC_READ;
-        out_loc  <= addr_s1;
+        out_loc  <= desc_addr;
       end else begin
         out_code <= code_s1;
         out_loc  <= {{(ADDR_W - 6) {1'b0}}, offset_s1};

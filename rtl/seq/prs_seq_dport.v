@@ -131,12 +131,12 @@ module prs_seq_dport #(
     end
   end
 
+  // Read data is a pulse stream, so the beat is only needed in the cycle
+  // after it arrives and its flops load without an enable.
   always @(posedge clk) begin
-    if (m_axi_d_rvalid && m_axi_d_rready) begin
-      r_data <= m_axi_d_rdata;
-      r_resp <= m_axi_d_rresp;
-      r_last <= m_axi_d_rlast;
-    end
+    r_data <= m_axi_d_rdata;
+    r_resp <= m_axi_d_rresp;
+    r_last <= m_axi_d_rlast;
   end
 
   assign fetch_r_data       = r_data;

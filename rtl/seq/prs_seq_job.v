@@ -9,8 +9,9 @@ module prs_seq_job #(
 
     // LIFETIME
     input wire              alloc,
+    input wire              capture,
+    input wire [  JI_W-1:0] capture_info,
     input wire              load,
-    input wire [  JI_W-1:0] load_info,
     input wire [       7:0] load_code,
     input wire [ADDR_W-1:0] load_loc,
     input wire              release_slot,
@@ -65,7 +66,7 @@ module prs_seq_job #(
   localparam [1:0] RANK_DEC = 2'd3;
 
   wire [15:0] cols = info[PRS_JI_K+:16];
-  wire [16:0] load_rows = load_info[PRS_JI_N+:17];
+  wire [16:0] rows = info[PRS_JI_N+:17];
 
   reg         loaded;
   reg         commit_done;
@@ -118,8 +119,8 @@ module prs_seq_job #(
       end
       if (load) begin
         loaded        <= 1'b1;
-        blocks        <= load_rows[16:8] + {8'd0, (load_rows[7:0] != 8'd0)};
-        dec_cols_left <= load_info[PRS_JI_K+:16];
+        blocks        <= rows[16:8] + {8'd0, (rows[7:0] != 8'd0)};
+        dec_cols_left <= cols;
       end
       if (wf_sent) begin
         wf_done <= 1'b1;
@@ -153,10 +154,19 @@ module prs_seq_job #(
     end
   end
 
-  always @(posedge clk) begin
-    if (load) begin
-      info <= load_info;
-    end
+  // JOB RECORD
+  // The record is written whole from the descriptor beat, two cycles before
+  // the check result loads the slot, on its own gated clock.
+  wire info_clk;
+
+  prs_clk_gate u_info_gate (
+      .clk (clk),
+      .en  (capture),
+      .gclk(info_clk)
+  );
+
+  always @(posedge info_clk) begin
+    info <= capture_info;
   end
 
   // FIRST ERROR

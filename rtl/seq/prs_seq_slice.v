@@ -36,13 +36,32 @@ module prs_seq_slice #(
   end
 
   // DATA
-  always @(posedge clk) begin
-    if (!out_valid || out_ready) begin
-      out_data <= skid_valid ? skid_data : in_data;
-    end
-    if (out_valid && !out_ready && in_valid && in_ready) begin
-      skid_data <= in_data;
-    end
+  // Both registers load whole on gated clocks, so their flops need no enable
+  // mux. The output register loads only when a beat moves into it.
+  wire take = in_valid && in_ready;
+  wire out_load = (!out_valid || out_ready) && (skid_valid || take);
+  wire skid_load = out_valid && !out_ready && take;
+  wire out_clk;
+  wire skid_clk;
+
+  prs_clk_gate u_out_gate (
+      .clk (clk),
+      .en  (out_load),
+      .gclk(out_clk)
+  );
+
+  prs_clk_gate u_skid_gate (
+      .clk (clk),
+      .en  (skid_load),
+      .gclk(skid_clk)
+  );
+
+  always @(posedge out_clk) begin
+    out_data <= skid_valid ? skid_data : in_data;
+  end
+
+  always @(posedge skid_clk) begin
+    skid_data <= in_data;
   end
 
 endmodule

@@ -45,41 +45,43 @@ module prs_seq_tiler #(
   `include "prs_cmd.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam integer QUEUE_CNT_W = 4;
+  localparam integer DEPTH = PRS_TC_FIFO;
+  localparam integer PTR_W = 3;
+  localparam integer COUNT_W = 4;
+  localparam integer USERS = (BUILD_R != 0) ? 5 : 4;
+  localparam [COUNT_W-1:0] FULL = DEPTH[COUNT_W-1:0];
+  localparam [PTR_W-1:0] LAST_ENTRY = DEPTH[PTR_W-1:0] - 1'b1;
 
   // PIPELINE ENABLE
-  // The whole pipeline holds while the output tile waits for room in any
+  // The whole pipeline holds while the finished tile waits for room in any
   // queue, so a tile enters every queue in the same cycle.
-  wire        ready_dec;
-  wire        ready_tbl;
-  wire        ready_lut;
-  wire        ready_dq;
-  wire        ready_cor;
-  wire        all_ready = ready_dec && ready_tbl && ready_lut && ready_dq && ready_cor;
+  wire [USERS-1:0] user_room;
+  wire all_ready = &user_room;
 
-  reg         out_valid;
-  wire        push = out_valid && all_ready;
-  wire        advance = !out_valid || all_ready;
+  reg valid_s1;
+  reg valid_s2;
+  wire push = valid_s2 && all_ready;
+  wire advance = !valid_s2 || all_ready;
 
   // TILE WALK
-  reg         active;
-  reg         slot;
-  reg  [16:0] rows_left;
-  reg  [15:0] cols_left;
-  reg  [ 7:0] block;
-  reg  [ 6:0] slice;
-  reg  [14:0] k0;
-  reg  [15:0] cols;
-  reg  [ 1:0] pack;
-  reg  [ 1:0] smode;
-  reg  [ 3:0] flags;
-  reg  [ 3:0] batch;
+  reg active;
+  reg slot;
+  reg [16:0] rows_left;
+  reg [15:0] cols_left;
+  reg [7:0] block;
+  reg [6:0] slice;
+  reg [14:0] k0;
+  reg [15:0] cols;
+  reg [1:0] pack;
+  reg [1:0] smode;
+  reg [3:0] flags;
+  reg [3:0] batch;
 
-  wire        slice_last = (cols_left <= PRS_SLICE_K[15:0]);
-  wire        block_last = (rows_left <= PRS_TILE_ROWS[16:0]);
-  wire [ 8:0] tile_rows = block_last ? rows_left[8:0] : PRS_TILE_ROWS[8:0];
-  wire [ 8:0] tile_kw = slice_last ? cols_left[8:0] : PRS_SLICE_K[8:0];
-  wire        emit = active && advance;
+  wire slice_last = (cols_left <= PRS_SLICE_K[15:0]);
+  wire block_last = (rows_left <= PRS_TILE_ROWS[16:0]);
+  wire [8:0] tile_rows = block_last ? rows_left[8:0] : PRS_TILE_ROWS[8:0];
+  wire [8:0] tile_kw = slice_last ? cols_left[8:0] : PRS_SLICE_K[8:0];
+  wire emit = active && advance;
 
   assign idle        = !active;
   assign last_issued = emit && slice_last && block_last;
@@ -132,25 +134,19 @@ module prs_seq_tiler #(
   end
 
   // STAGE 1 AND 2: POSITION FIELDS
-  reg            valid_s1;
-  reg            valid_s2;
   reg [TC_W-1:0] tile_s1;
   reg [TC_W-1:0] tile_s2;
-  reg [TC_W-1:0] tile_out;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s1  <= 1'b0;
-      valid_s2  <= 1'b0;
-      out_valid <= 1'b0;
+      valid_s1 <= 1'b0;
+      valid_s2 <= 1'b0;
     end else if (flush) begin
-      valid_s1  <= 1'b0;
-      valid_s2  <= 1'b0;
-      out_valid <= 1'b0;
+      valid_s1 <= 1'b0;
+      valid_s2 <= 1'b0;
     end else if (advance) begin
-      valid_s1  <= emit;
-      valid_s2  <= valid_s1;
-      out_valid <= valid_s2;
+      valid_s1 <= emit;
+      valid_s2 <= valid_s1;
     end
   end
 
@@ -203,120 +199,120 @@ module prs_seq_tiler #(
       .wt_beats   (calc_wt_beats)
   );
 
-  // OUTPUT TILE
-  always @(posedge clk) begin
-    if (advance) begin
-      tile_out                     <= tile_s2;
-      tile_out[PRS_TC_GROUPS+:7]   <= calc_groups;
-      tile_out[PRS_TC_PACKED]      <= calc_packed;
-      tile_out[PRS_TC_LROWS+:9]    <= calc_lrows;
-      tile_out[PRS_TC_MS_BEATS+:5] <= calc_ms_beats;
-      tile_out[PRS_TC_MO_BEATS+:4] <= calc_mo_beats;
-      tile_out[PRS_TC_MR_BEATS+:6] <= calc_mr_beats;
-      tile_out[PRS_TC_WT_BEATS+:9] <= calc_wt_beats;
+  // FINISHED TILE
+  reg [TC_W-1:0] tile_out;
+
+  always @(*) begin
+    tile_out                     = tile_s2;
+    tile_out[PRS_TC_GROUPS+:7]   = calc_groups;
+    tile_out[PRS_TC_PACKED]      = calc_packed;
+    tile_out[PRS_TC_LROWS+:9]    = calc_lrows;
+    tile_out[PRS_TC_MS_BEATS+:5] = calc_ms_beats;
+    tile_out[PRS_TC_MO_BEATS+:4] = calc_mo_beats;
+    tile_out[PRS_TC_MR_BEATS+:6] = calc_mr_beats;
+    tile_out[PRS_TC_WT_BEATS+:9] = calc_wt_beats;
+  end
+
+  // SHARED QUEUE STORAGE
+  // Every queue takes the same tiles in the same order, so one store of eight
+  // tiles serves all of them and each queue keeps only its read pointer and
+  // level. Each entry loads whole on its own gated clock, so its flops need no
+  // enable mux.
+  reg [PTR_W-1:0] write_ptr;
+  wire [TC_W-1:0] stored[0:DEPTH-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_ptr <= {PTR_W{1'b0}};
+    end else if (flush) begin
+      write_ptr <= {PTR_W{1'b0}};
+    end else if (push) begin
+      write_ptr <= (write_ptr == LAST_ENTRY) ? {PTR_W{1'b0}} : write_ptr + 1'b1;
     end
   end
 
+  genvar index;
+  generate
+    for (index = 0; index < DEPTH; index = index + 1) begin : g_entry
+      localparam [PTR_W-1:0] SELF = index;
+      wire gclk;
+      reg [TC_W-1:0] entry_q;
+
+      prs_clk_gate u_gate (
+          .clk (clk),
+          .en  (push && (write_ptr == SELF)),
+          .gclk(gclk)
+      );
+
+      always @(posedge gclk) begin
+        entry_q <= tile_out;
+      end
+
+      assign stored[index] = entry_q;
+    end
+  endgenerate
+
   // QUEUES
+  // Consumers in the order dec, tbl, lut, dq, cor.
+  wire [USERS-1:0] user_ready;
+  wire [USERS-1:0] user_valid;
+  wire [USERS*TC_W-1:0] user_data;
   // verilator lint_off UNUSEDSIGNAL
-  wire [QUEUE_CNT_W-1:0] count_dec;  // queue levels are read by the checker
-  wire [QUEUE_CNT_W-1:0] count_tbl;
-  wire [QUEUE_CNT_W-1:0] count_lut;
-  wire [QUEUE_CNT_W-1:0] count_dq;
+  wire [USERS*PTR_W-1:0] user_read;  // pointers and levels are read by the checker
+  wire [USERS*COUNT_W-1:0] user_count;
   // verilator lint_on UNUSEDSIGNAL
 
-  prs_fifo #(
-      .WIDTH(TC_W),
-      .DEPTH(PRS_TC_FIFO),
-      .CNT_W(QUEUE_CNT_W)
-  ) u_queue_dec (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (flush),
-      .in_valid (push),
-      .in_ready (ready_dec),
-      .in_data  (tile_out),
-      .out_valid(prs_seq_tc_dec_valid),
-      .out_ready(prs_dec_tc_ready),
-      .out_data (prs_seq_tc_dec),
-      .count    (count_dec)
-  );
+  genvar user;
+  generate
+    for (user = 0; user < USERS; user = user + 1) begin : g_user
+      reg [PTR_W-1:0] read_ptr;
+      reg [COUNT_W-1:0] count;
 
-  prs_fifo #(
-      .WIDTH(TC_W),
-      .DEPTH(PRS_TC_FIFO),
-      .CNT_W(QUEUE_CNT_W)
-  ) u_queue_tbl (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (flush),
-      .in_valid (push),
-      .in_ready (ready_tbl),
-      .in_data  (tile_out),
-      .out_valid(prs_seq_tc_tbl_valid),
-      .out_ready(prs_tbl_tc_ready),
-      .out_data (prs_seq_tc_tbl),
-      .count    (count_tbl)
-  );
+      wire pop = user_valid[user] && user_ready[user];
 
-  prs_fifo #(
-      .WIDTH(TC_W),
-      .DEPTH(PRS_TC_FIFO),
-      .CNT_W(QUEUE_CNT_W)
-  ) u_queue_lut (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (flush),
-      .in_valid (push),
-      .in_ready (ready_lut),
-      .in_data  (tile_out),
-      .out_valid(prs_seq_tc_lut_valid),
-      .out_ready(prs_lut_tc_ready),
-      .out_data (prs_seq_tc_lut),
-      .count    (count_lut)
-  );
+      assign user_room[user] = (count != FULL);
+      assign user_valid[user] = (count != {COUNT_W{1'b0}});
+      assign user_data[user*TC_W+:TC_W] = stored[read_ptr];
+      assign user_read[user*PTR_W+:PTR_W] = read_ptr;
+      assign user_count[user*COUNT_W+:COUNT_W] = count;
 
-  prs_fifo #(
-      .WIDTH(TC_W),
-      .DEPTH(PRS_TC_FIFO),
-      .CNT_W(QUEUE_CNT_W)
-  ) u_queue_dq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (flush),
-      .in_valid (push),
-      .in_ready (ready_dq),
-      .in_data  (tile_out),
-      .out_valid(prs_seq_tc_dq_valid),
-      .out_ready(prs_dq_tc_ready),
-      .out_data (prs_seq_tc_dq),
-      .count    (count_dq)
-  );
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          read_ptr <= {PTR_W{1'b0}};
+          count    <= {COUNT_W{1'b0}};
+        end else if (flush) begin
+          read_ptr <= {PTR_W{1'b0}};
+          count    <= {COUNT_W{1'b0}};
+        end else begin
+          if (pop) begin
+            read_ptr <= (read_ptr == LAST_ENTRY) ? {PTR_W{1'b0}} : read_ptr + 1'b1;
+          end
+          count <= count + {{(COUNT_W - 1) {1'b0}}, push} - {{(COUNT_W - 1) {1'b0}}, pop};
+        end
+      end
+    end
+  endgenerate
+
+  assign user_ready[0] = prs_dec_tc_ready;
+  assign user_ready[1] = prs_tbl_tc_ready;
+  assign user_ready[2] = prs_lut_tc_ready;
+  assign user_ready[3] = prs_dq_tc_ready;
+
+  assign prs_seq_tc_dec_valid = user_valid[0];
+  assign prs_seq_tc_tbl_valid = user_valid[1];
+  assign prs_seq_tc_lut_valid = user_valid[2];
+  assign prs_seq_tc_dq_valid  = user_valid[3];
+  assign prs_seq_tc_dec       = user_data[0*TC_W+:TC_W];
+  assign prs_seq_tc_tbl       = user_data[1*TC_W+:TC_W];
+  assign prs_seq_tc_lut       = user_data[2*TC_W+:TC_W];
+  assign prs_seq_tc_dq        = user_data[3*TC_W+:TC_W];
 
   generate
     if (BUILD_R != 0) begin : g_cor
-      // verilator lint_off UNUSEDSIGNAL
-      wire [QUEUE_CNT_W-1:0] count_cor;
-      // verilator lint_on UNUSEDSIGNAL
-
-      prs_fifo #(
-          .WIDTH(TC_W),
-          .DEPTH(PRS_TC_FIFO),
-          .CNT_W(QUEUE_CNT_W)
-      ) u_queue_cor (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .clear    (flush),
-          .in_valid (push),
-          .in_ready (ready_cor),
-          .in_data  (tile_out),
-          .out_valid(prs_seq_tc_cor_valid),
-          .out_ready(prs_cor_tc_ready),
-          .out_data (prs_seq_tc_cor),
-          .count    (count_cor)
-      );
+      assign user_ready[USERS-1] = prs_cor_tc_ready;
+      assign prs_seq_tc_cor_valid = user_valid[USERS-1];
+      assign prs_seq_tc_cor = user_data[(USERS-1)*TC_W+:TC_W];
     end else begin : g_no_cor
-      assign ready_cor            = 1'b1;
       assign prs_seq_tc_cor_valid = 1'b0;
       assign prs_seq_tc_cor       = {TC_W{1'b0}};
     end

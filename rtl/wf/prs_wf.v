@@ -161,9 +161,11 @@ module prs_wf (
   wire              prs_wf_rd_job_s2;
 
   // RLAST is not needed because every slot keeps its own burst length, and
-  // the upper ID bits are zero when fewer than four IDs are built.
+  // the upper ID bits are zero when fewer than four IDs are built. The decoder
+  // reads only the error bit of RRESP, so RRESP bit 0 is not kept and every
+  // error beat reaches it as SLVERR.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire              prs_wf_unused_r = m_axi_w_rlast ^ (^m_axi_w_rid);
+  wire              prs_wf_unused_r = m_axi_w_rlast ^ (^m_axi_w_rid) ^ m_axi_w_rresp[0];
   /* verilator lint_on UNUSEDSIGNAL */
 
   prs_wf_rob #(
@@ -191,7 +193,7 @@ module prs_wf (
       .prs_wf_r_ready    (m_axi_w_rready),
       .prs_wf_r_id       (m_axi_w_rid[ID_W-1:0]),
       .prs_wf_r_data     (m_axi_w_rdata),
-      .prs_wf_r_resp     (m_axi_w_rresp),
+      .prs_wf_r_err      (m_axi_w_rresp[1]),
       .prs_wf_drain_room (prs_wf_drain_room),
       .prs_wf_rd_valid_s2(prs_wf_rd_valid_s2),
       .prs_wf_rd_data_s2 (prs_wf_rd_data_s2),

@@ -30,7 +30,7 @@ module prs_wf_rob #(
     output reg               prs_wf_r_ready,
     input  wire [  ID_W-1:0] prs_wf_r_id,
     input  wire [DATA_W-1:0] prs_wf_r_data,
-    input  wire [       1:0] prs_wf_r_resp,
+    input  wire              prs_wf_r_err,
 
     // DRAIN
     input  wire              prs_wf_drain_room,
@@ -48,6 +48,8 @@ module prs_wf_rob #(
   localparam integer BANK_AW = ENTRY_W - 1;
   localparam integer SKID_W = BANK_AW + DATA_W;
   localparam [SKID_CNT_W-1:0] SKID_FULL = SKID_DEPTH[SKID_CNT_W-1:0];
+  localparam integer SKID_PTR_W = 2;
+  localparam [SKID_PTR_W-1:0] SKID_LAST = SKID_DEPTH[SKID_PTR_W-1:0] - 1'b1;
   localparam integer FLIGHT_W = $clog2(FLIGHT + 1);
   localparam [FLIGHT_W-1:0] FLIGHT_MAX = FLIGHT[FLIGHT_W-1:0];
 
@@ -58,8 +60,7 @@ module prs_wf_rob #(
   reg [  SLOTS-1:0] prs_wf_slot_final;
 
   // BEAT STATE
-  reg [ENTRIES-1:0] prs_wf_beat_ready;
-  reg [        1:0] prs_wf_beat_resp  [0:ENTRIES-1];
+  reg [ENTRIES-1:0] prs_wf_beat_err;
 
   // R PLACEMENT STATE
   reg [  LAP_W-1:0] prs_wf_id_lap     [    0:IDS-1];
@@ -73,7 +74,7 @@ module prs_wf_rob #(
   reg               prs_wf_r_valid_s1;
   reg [   ID_W-1:0] prs_wf_r_id_s1;
   reg [ DATA_W-1:0] prs_wf_r_data_s1;
-  reg [        1:0] prs_wf_r_resp_s1;
+  reg               prs_wf_r_err_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -88,12 +89,12 @@ module prs_wf_rob #(
     end
   end
 
+  // The beat registers load every cycle, because the valid bits say which
+  // cycles hold a beat, and so need no enable mux.
   always @(posedge clk) begin
-    if (prs_wf_r_valid && prs_wf_r_ready) begin
-      prs_wf_r_id_s1   <= prs_wf_r_id;
-      prs_wf_r_data_s1 <= prs_wf_r_data;
-      prs_wf_r_resp_s1 <= prs_wf_r_resp;
-    end
+    prs_wf_r_id_s1   <= prs_wf_r_id;
+    prs_wf_r_data_s1 <= prs_wf_r_data;
+    prs_wf_r_err_s1  <= prs_wf_r_err;
   end
 
   // R PLACEMENT
@@ -106,7 +107,7 @@ module prs_wf_rob #(
   reg                   prs_wf_w_valid_s2;
   reg     [ENTRY_W-1:0] prs_wf_w_entry_s2;
   reg     [ DATA_W-1:0] prs_wf_w_data_s2;
-  reg     [        1:0] prs_wf_w_resp_s2;
+  reg                   prs_wf_w_err_s2;
 
   integer               id;
 
@@ -137,24 +138,33 @@ module prs_wf_rob #(
   end
 
   always @(posedge clk) begin
-    if (prs_wf_r_valid_s1) begin
-      prs_wf_w_entry_s2 <= {prs_wf_r_slot_s1, prs_wf_r_beat_s1};
-      prs_wf_w_data_s2  <= prs_wf_r_data_s1;
-      prs_wf_w_resp_s2  <= prs_wf_r_resp_s1;
-    end
+    prs_wf_w_entry_s2 <= {prs_wf_r_slot_s1, prs_wf_r_beat_s1};
+    prs_wf_w_data_s2  <= prs_wf_r_data_s1;
+    prs_wf_w_err_s2   <= prs_wf_r_err_s1;
   end
 
-  // RRESP PER BEAT
+  // ERROR BIT PER BEAT
   always @(posedge clk) begin
     if (prs_wf_w_valid_s2) begin
-      prs_wf_beat_resp[prs_wf_w_entry_s2] <= prs_wf_w_resp_s2;
+      prs_wf_beat_err[prs_wf_w_entry_s2] <= prs_wf_w_err_s2;
     end
   end
 
   // DRAIN REQUEST
+  // A beat is in its bank once it has passed s1 and is neither in s2 nor in
+  // its bank's skid. The drain slot is the oldest busy one, so while it waits
+  // for beats its ID's beat count is its own.
   wire [ENTRY_W-1:0] prs_wf_drain_entry = {prs_wf_drain_slot, prs_wf_drain_beat};
   wire prs_wf_drain_bank = prs_wf_drain_beat[0];
-  wire prs_wf_drain_req = prs_wf_beat_ready[prs_wf_drain_entry] && prs_wf_drain_room;
+  wire [ID_W-1:0] prs_wf_drain_id = prs_wf_drain_slot[ID_W-1:0];
+  wire prs_wf_drain_arrived = prs_wf_slot_busy[prs_wf_drain_slot]
+      && (!prs_wf_slot_pend[prs_wf_drain_slot]
+      || (prs_wf_drain_beat < prs_wf_id_beat[prs_wf_drain_id]));
+  wire prs_wf_drain_in_s2 = prs_wf_w_valid_s2 && (prs_wf_w_entry_s2 == prs_wf_drain_entry);
+  wire [1:0] prs_wf_drain_in_skid;
+  wire prs_wf_beat_ready = prs_wf_drain_arrived && !prs_wf_drain_in_s2
+      && !prs_wf_drain_in_skid[prs_wf_drain_bank];
+  wire prs_wf_drain_req = prs_wf_beat_ready && prs_wf_drain_room;
   wire prs_wf_drain_end = (prs_wf_drain_beat == prs_wf_slot_len[prs_wf_drain_slot]);
   wire prs_wf_drain_go;
 
@@ -163,56 +173,120 @@ module prs_wf_rob #(
   // skid. A skid about to overflow wins instead, so no beat is ever dropped.
   // Each press costs a drain cycle. Two-entry skids pressed on 2 to 3% of
   // cycles when the port ran ahead of the drain, so the skids hold three.
-  wire [1:0] prs_wf_bank_write;
   wire [1:0] prs_wf_bank_block;
+  // The bank writes are read by the checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] prs_wf_bank_write;
   wire [BANK_AW-1:0] prs_wf_bank_waddr[0:1];
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [DATA_W-1:0] prs_wf_bank_rdata[0:1];
   reg prs_wf_rd_bank_s2;
 
   genvar bank;
+  genvar entry;
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
       wire in_valid = prs_wf_w_valid_s2 && (prs_wf_w_entry_s2[0] == bank);
-      wire skid_valid;
-      wire [SKID_W-1:0] skid_head;
+      wire [BANK_AW-1:0] read_addr = prs_wf_drain_entry[ENTRY_W-1:1];
+      wire [BANK_AW-1:0] in_addr = prs_wf_w_entry_s2[ENTRY_W-1:1];
+
+      // SKID
+      // Each skid entry loads whole on its own gated clock, so its flops need
+      // no enable mux. The skid presses one entry early, so it never takes a
+      // beat while full.
+      reg [SKID_DEPTH-1:0] skid_held;
+      reg [SKID_PTR_W-1:0] skid_rd;
+      reg [SKID_PTR_W-1:0] skid_wr;
+      wire [SKID_W-1:0] skid_entry[0:SKID_DEPTH-1];
+      wire [SKID_DEPTH-1:0] skid_match;
       wire [SKID_CNT_W-1:0] skid_count;
+      wire skid_valid = |skid_held;
+      wire [SKID_W-1:0] skid_head = skid_entry[skid_rd];
       // A full skid always writes, so it never refuses a beat (see the checker).
       /* verilator lint_off UNUSEDSIGNAL */
-      wire skid_in_ready;
+      wire skid_in_ready = (skid_count != SKID_FULL);
       /* verilator lint_on UNUSEDSIGNAL */
-      // The wrapper FIFO refuses a push when full even if it pops in the same
-      // cycle, so the skid presses one entry early.
       wire skid_press = (skid_count == SKID_FULL) || ((skid_count == SKID_FULL - 1'b1) && in_valid);
       wire drain_here = prs_wf_drain_req && (prs_wf_drain_bank == bank);
       wire candidate = skid_valid || in_valid;
       wire write = candidate && (!drain_here || skid_press);
       wire push = in_valid && !(write && !skid_valid);
-      wire [BANK_AW-1:0] read_addr = prs_wf_drain_entry[ENTRY_W-1:1];
+      wire pop = skid_valid && write;
       wire [BANK_AW-1:0] write_addr;
       wire [DATA_W-1:0] write_data;
 
-      assign write_addr = skid_valid ? skid_head[DATA_W+:BANK_AW] : prs_wf_w_entry_s2[ENTRY_W-1:1];
+      reg [SKID_CNT_W-1:0] held_sum;
+      integer held_index;
+
+      always @(*) begin
+        held_sum = {SKID_CNT_W{1'b0}};
+        for (held_index = 0; held_index < SKID_DEPTH; held_index = held_index + 1) begin
+          held_sum = held_sum + {{(SKID_CNT_W - 1) {1'b0}}, skid_held[held_index]};
+        end
+      end
+
+      assign skid_count = held_sum;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          skid_held <= {SKID_DEPTH{1'b0}};
+          skid_rd   <= {SKID_PTR_W{1'b0}};
+          skid_wr   <= {SKID_PTR_W{1'b0}};
+        end else if (prs_wf_flush) begin
+          skid_held <= {SKID_DEPTH{1'b0}};
+          skid_rd   <= {SKID_PTR_W{1'b0}};
+          skid_wr   <= {SKID_PTR_W{1'b0}};
+        end else begin
+          if (push) begin
+            skid_held[skid_wr] <= 1'b1;
+            skid_wr <= (skid_wr == SKID_LAST) ? {SKID_PTR_W{1'b0}} : skid_wr + 1'b1;
+          end
+          if (pop) begin
+            skid_held[skid_rd] <= 1'b0;
+            skid_rd <= (skid_rd == SKID_LAST) ? {SKID_PTR_W{1'b0}} : skid_rd + 1'b1;
+          end
+        end
+      end
+
+      for (entry = 0; entry < SKID_DEPTH; entry = entry + 1) begin : g_skid
+        localparam [SKID_PTR_W-1:0] SELF = entry;
+        wire load = push && (skid_wr == SELF);
+        reg [SKID_W-1:0] held_beat;
+
+`ifdef PRS_WF_FORMAL
+        // The proof has a single clock, so it sees the gated entry as a flop
+        // with an enable.
+        always @(posedge clk) begin
+          if (load) begin
+            held_beat <= {in_addr, prs_wf_w_data_s2};
+          end
+        end
+`else
+        wire gclk;
+
+        prs_clk_gate u_gate (
+            .clk (clk),
+            .en  (load),
+            .gclk(gclk)
+        );
+
+        always @(posedge gclk) begin
+          held_beat <= {in_addr, prs_wf_w_data_s2};
+        end
+`endif
+
+        assign skid_entry[entry] = held_beat;
+        assign skid_match[entry] = skid_held[entry] && (held_beat[DATA_W+:BANK_AW] == read_addr);
+      end
+
+      assign prs_wf_drain_in_skid[bank] = |skid_match;
+
+      // BANK
+      assign write_addr = skid_valid ? skid_head[DATA_W+:BANK_AW] : in_addr;
       assign write_data = skid_valid ? skid_head[DATA_W-1:0] : prs_wf_w_data_s2;
       assign prs_wf_bank_write[bank] = write;
       assign prs_wf_bank_block[bank] = drain_here && write;
       assign prs_wf_bank_waddr[bank] = write_addr;
-
-      prs_fifo #(
-          .WIDTH(SKID_W),
-          .DEPTH(SKID_DEPTH),
-          .CNT_W(SKID_CNT_W)
-      ) u_skid (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .clear    (prs_wf_flush),
-          .in_valid (push),
-          .in_ready (skid_in_ready),
-          .in_data  ({prs_wf_w_entry_s2[ENTRY_W-1:1], prs_wf_w_data_s2}),
-          .out_valid(skid_valid),
-          .out_ready(write),
-          .out_data (skid_head),
-          .count    (skid_count)
-      );
 
       prs_ram_sp #(
           .DEPTH (BANK_DEPTH),
@@ -258,13 +332,11 @@ module prs_wf_rob #(
     if (!rst_n) begin
       prs_wf_slot_busy  <= {SLOTS{1'b0}};
       prs_wf_slot_pend  <= {SLOTS{1'b0}};
-      prs_wf_beat_ready <= {ENTRIES{1'b0}};
       prs_wf_drain_slot <= {SLOT_W{1'b0}};
       prs_wf_drain_beat <= {BEAT_W{1'b0}};
     end else if (prs_wf_flush) begin
       prs_wf_slot_busy  <= {SLOTS{1'b0}};
       prs_wf_slot_pend  <= {SLOTS{1'b0}};
-      prs_wf_beat_ready <= {ENTRIES{1'b0}};
       prs_wf_drain_slot <= {SLOT_W{1'b0}};
       prs_wf_drain_beat <= {BEAT_W{1'b0}};
     end else begin
@@ -275,14 +347,7 @@ module prs_wf_rob #(
       if (prs_wf_r_done_s1) begin
         prs_wf_slot_pend[prs_wf_r_slot_s1] <= 1'b0;
       end
-      if (prs_wf_bank_write[0]) begin
-        prs_wf_beat_ready[{prs_wf_bank_waddr[0], 1'b0}] <= 1'b1;
-      end
-      if (prs_wf_bank_write[1]) begin
-        prs_wf_beat_ready[{prs_wf_bank_waddr[1], 1'b1}] <= 1'b1;
-      end
       if (prs_wf_drain_go) begin
-        prs_wf_beat_ready[prs_wf_drain_entry] <= 1'b0;
         if (prs_wf_drain_end) begin
           prs_wf_slot_busy[prs_wf_drain_slot] <= 1'b0;
           prs_wf_drain_slot <= prs_wf_drain_slot + 1'b1;
@@ -316,7 +381,7 @@ module prs_wf_rob #(
   always @(posedge clk) begin
     if (prs_wf_drain_go) begin
       prs_wf_rd_bank_s2 <= prs_wf_drain_bank;
-      prs_wf_rd_resp_s2 <= prs_wf_beat_resp[prs_wf_drain_entry];
+      prs_wf_rd_resp_s2 <= {prs_wf_beat_err[prs_wf_drain_entry], 1'b0};
       prs_wf_rd_last_s2 <= prs_wf_drain_end && prs_wf_slot_final[prs_wf_drain_slot];
       prs_wf_rd_job_s2  <= prs_wf_slot_job[prs_wf_drain_slot];
     end

@@ -7,6 +7,7 @@ SEED            ?= 1
 SIM_BUILD       ?= $(REPO)/build/wf/sim_build
 
 VERILOG_SOURCES := $(REPO)/rtl/common/prs_fifo.v \
+                   $(REPO)/rtl/common/prs_clk_gate.v \
                    $(REPO)/rtl/common/prs_ram_sp.v \
                    $(addprefix $(REPO)/,$(shell cat $(REPO)/rtl/wf/files.f)) \
                    $(REPO)/dv/checkers/prs_fifo_chk.sv \

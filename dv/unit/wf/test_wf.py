@@ -15,7 +15,9 @@ JI_W = 309
 JI_W_ADDR = 45
 JI_W_LEN = 85
 OKAY = 0
+EXOKAY = 1
 SLVERR = 2
+DECERR = 3
 SEED = int(os.environ.get("RANDOM_SEED", "1"))
 
 
@@ -48,7 +50,7 @@ class Env:
         self.drain_stall = drain_stall
         self.order = order
         self.errors = []
-        self.slverr = set()
+        self.rresp = {}
         self.cycle = 0
         self.in_reset = True
         self.flush_req = 0
@@ -69,6 +71,9 @@ class Env:
         self.commands = []
         self.expected = []
         self.prev_arvalid = 0
+
+    def mark(self, addr, rng):
+        self.rresp[addr] = rng.choice((SLVERR, SLVERR, DECERR, EXOKAY))
 
     def clear_fetch_side(self):
         self.commands = []
@@ -166,7 +171,8 @@ class Env:
                 beats = length // BEAT_BYTES
                 for i in range(beats):
                     a = addr + i * BEAT_BYTES
-                    resp = SLVERR if a in self.slverr else OKAY
+                    # Only the error bit of RRESP reaches the decoder, as SLVERR
+                    resp = SLVERR if self.rresp.get(a, OKAY) & 2 else OKAY
                     self.expected.append((beat_data(a), resp, int(i == beats - 1), slot, a))
         else:
             d.prs_seq_wf_valid.value = 0
@@ -246,7 +252,7 @@ class Env:
         d.m_axi_w_rvalid.value = 1
         d.m_axi_w_rid.value = burst.arid
         d.m_axi_w_rdata.value = beat_data(addr)
-        d.m_axi_w_rresp.value = SLVERR if addr in self.slverr else OKAY
+        d.m_axi_w_rresp.value = self.rresp.get(addr, OKAY)
         d.m_axi_w_rlast.value = int(last)
         self.last_parity = burst.next % 2
         self.r_cycles.append(self.cycle)
@@ -365,7 +371,7 @@ async def test_random_interleave_stalls_errors(dut):
     jobs = [random_job(rng, 200) for _ in range(10)]
     for addr, length in jobs:
         for _ in range(3):
-            env.slverr.add(addr + rng.randrange(length // BEAT_BYTES) * BEAT_BYTES)
+            env.mark(addr + rng.randrange(length // BEAT_BYTES) * BEAT_BYTES, rng)
     counts = {"press": 0, "deferred": 0}
     cocotb.start_soon(count_bank_events(dut, counts))
     await run_jobs(env, jobs)
@@ -381,7 +387,7 @@ async def test_skid_press(dut):
     env = await start(dut, latency=60, order="same_bank", spread=8)
     jobs = [random_job(rng, 300) for _ in range(16)]
     for addr, length in jobs:
-        env.slverr.add(addr + rng.randrange(length // BEAT_BYTES) * BEAT_BYTES)
+        env.mark(addr + rng.randrange(length // BEAT_BYTES) * BEAT_BYTES, rng)
     counts = {"press": 0, "deferred": 0}
     cocotb.start_soon(count_bank_events(dut, counts))
     await run_jobs(env, jobs)
@@ -405,7 +411,7 @@ async def test_slverr_with_fifteen_in_flight(dut):
     env = await start(dut, latency=180, order="interleave")
     base = 0x400000
     for beat in range(BURST_BEATS):
-        env.slverr.add(base + 5 * BOUNDARY + beat * BEAT_BYTES)
+        env.rresp[base + 5 * BOUNDARY + beat * BEAT_BYTES] = SLVERR
     env.push_job(0, base, 20 * BOUNDARY)
     peak = 0
     while not env.done():
