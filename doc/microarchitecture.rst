@@ -405,3 +405,68 @@ Spans:
 Tile buffer: a tile is read 4 * B times. The first quarter pass of token 0
 follows the writer as before, and the half is released by the last lane row of
 quarter 3 of the last token.
+
+Dequantize and write-back
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit queues the span bundles, one entry per credit, and turns them into
+operations for a floating-point datapath. The datapath has a lane for each
+span it takes in a cycle, three with 96 lanes and one with 24 lanes, where the
+array sends a quarter of the bundles. Weight scales come from a store of two
+tiles, each product of a span and its scale is rounded to 24 bits, and the
+results are gathered into 16-row words of an output buffer of two row blocks,
+from which a committed row block is written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tile
+     - Operation with 96 lanes
+     - Operation with 24 lanes
+   * - Per row or per tensor
+     - a bundle
+     - a span
+   * - Per row and group, unpacked
+     - a bundle (one row, three groups)
+     - a bundle, one span at a time
+   * - Per row and group, packed
+     - a span (each is a row of its own)
+     - a span
+
+Per row and group, the groups of a row are summed in ascending K. With 96
+lanes the three spans of a bundle pass three accumulation steps in a chain.
+With 24 lanes there is one step. The first span of a row is loaded from the
+issue register, and each later span returns to the load exactly one step
+latency later (10 cycles, 15 in build R), in the cycle the step puts out the
+(s, e) that it adds to. A returning span takes the load slot ahead of a new
+operation. All rows of a pass carry the same spans, so they finish in the
+order they started, and every word of the pair store is still written whole.
+
+- The end operation of a pass waits until no span is out. A returning span
+  therefore takes the fields it shares with its pass from the issue register,
+  which holds an operation of the same pass.
+- The end operation leaves the issue register before the last spans of the
+  pass have read their scales, so the scale writer keeps off that tile's half
+  of the store while spans are out.
+- An empty position of a bundle adds +0, which leaves (s, e) unchanged
+  because neither is ever -0.
+
+Per-row and per-tensor results take a short path (product, activation scale,
+BF16), and group results a long one (steps, s + e, activation scale, BF16). A
+row operation waits until the last group operation loaded is far enough ahead
+that its result leaves first, so results come out in load order and never two
+in a cycle. This wait only occurs where a job of another scale mode follows.
+The wait also keeps the two paths from meeting in lane 0, which makes the
+activation scale from absmax and rounds the scaled value to BF16 in one unit
+for both.
+
+Scale beats are held in a buffer of one beat, so the unit takes one at most
+every other cycle. Scales are a small part of a tile.
+
+The write-back reads the two 256-bit words of a beat from the output buffer.
+The high word stays on the buffer's read port, which holds its data until the
+next read, and the low word waits in a register, so the W channel is driven
+from these two without a beat queue. The next beat's first read goes out in
+the cycle the held beat is taken, so a beat leaves at most every other cycle.
+Write responses return in burst order, and the address of a failing burst is
+found by a second walk over the row block's bursts.

@@ -30,7 +30,14 @@ module prs_dq_chk #(
     input wire [       2:0] tc_sc_ptr,
     input wire              pair_rd,
     input wire              pair_wr,
-    input wire              pair_hazard
+    input wire              pair_hazard,
+    input wire              f0_fire,
+    input wire              f0_end,
+    input wire              ret_due,
+    input wire              ret_busy,
+    input wire              row_result,
+    input wire              group_result,
+    input wire              beat_held
 );
 
   // RESET
@@ -159,11 +166,28 @@ module prs_dq_chk #(
   a_pair_read_clean :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) pair_rd |-> !pair_hazard);
 
+  // SPAN RETURNS AND RESULT ORDER
+  // A returning span owns its load slot, and a pass's end op loads only after
+  // every span of the pass has returned.
+  a_return_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) ret_due |-> !f0_fire);
+
+  a_end_after_returns :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) (f0_fire && f0_end) |-> !ret_busy);
+
+  a_one_result_path :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !(row_result && group_result));
+
+  a_w_from_held_beat :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) prs_dq_w_valid |-> beat_held);
+
   // COVER
   c_error_response :
   cover property (@(posedge clk) prs_seq_dq_b_valid && outstanding > 5'd1);
   c_pair_stall :
   cover property (@(posedge clk) pair_hazard);
+  c_span_return :
+  cover property (@(posedge clk) ret_due);
 
 endmodule
 
@@ -198,5 +222,12 @@ bind prs_dq prs_dq_chk #(
     .tc_sc_ptr          (tc_sc_ptr),
     .pair_rd            (u_fp.pair_rd),
     .pair_wr            (u_fp.pair_wr),
-    .pair_hazard        (u_fp.hazard)
+    .pair_hazard        (u_fp.hazard),
+    .f0_fire            (u_fp.f0_fire),
+    .f0_end             (u_fp.f0_end),
+    .ret_due            (u_fp.ret_due),
+    .ret_busy           (u_fp.ret_busy),
+    .row_result         (u_fp.row_valid),
+    .group_result       (u_fp.group_valid),
+    .beat_held          (u_write.beat_held)
 );

@@ -3,6 +3,7 @@ rtl/dq/prs_dq_fmul.v
 rtl/dq/prs_dq_imul.v
 rtl/dq/prs_dq_fadd.v
 rtl/dq/prs_dq_bf16.v
+rtl/dq/prs_dq_ascale.v
 rtl/dq/prs_dq_twosum.v
 rtl/dq/prs_dq_scale.v
 rtl/dq/prs_dq_fp.v

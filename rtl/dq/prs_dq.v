@@ -1,7 +1,8 @@
 // Dequantize and write-back unit.
 module prs_dq #(
     parameter integer BUILD_R = 0,
-    parameter integer ADDR_W  = 40
+    parameter integer ADDR_W  = 40,
+    parameter integer LANES   = 96
 ) (
     clk,
     rst_n,
@@ -48,6 +49,9 @@ module prs_dq #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer ACC_W = (BUILD_R != 0) ? PRS_ACC_W_R : PRS_ACC_W_D;
+  // With 24 lanes the array sends a quarter of the bundles a 96-lane array
+  // does, so the datapath takes one span per cycle instead of three.
+  localparam integer SPANS = (LANES < 96) ? 1 : 3;
 
   // PORTS
   input wire clk;
@@ -68,7 +72,9 @@ module prs_dq #(
   input wire prs_lut_sp_valid;
   input wire [2:0] prs_lut_sp_mask;
   input wire [3*ACC_W-1:0] prs_lut_sp_value;
-  input wire [23:0] prs_lut_sp_row;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [23:0] prs_lut_sp_row;  // the row block is known from the tile
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [2:0] prs_lut_sp_token;
   input wire prs_lut_sp_end;
   output reg prs_dq_credit;
@@ -94,7 +100,7 @@ module prs_dq #(
   input wire prs_seq_flush;
   output wire prs_dq_idle;
 
-  localparam integer BUNDLE_W = 3 + 3 * ACC_W + 24 + 3 + 1;
+  localparam integer BUNDLE_W = 3 + 3 * ACC_W + 8 + 3 + 1;
   localparam integer BUNDLE_CNT_W = 5;
   localparam integer TC_SLOTS = 4;
   localparam integer TC_PTR_W = 3;  // two index bits and a wrap bit
@@ -133,32 +139,32 @@ module prs_dq #(
   end
 
   // SCALE BEATS
-  wire sc_in_ready;
-  wire sc_valid;
-  wire [511:0] sc_data;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [1:0] sc_count;  // the ready already reflects the count
-  /* verilator lint_on UNUSEDSIGNAL */
+  // One beat is held, so a scale beat is taken at most every other cycle.
+  // Scales are a small part of a tile, and the ready stays registered.
+  reg sc_valid;
+  reg [511:0] sc_data;
   wire sc_pop;
 
-  prs_fifo #(
-      .WIDTH(512),
-      .DEPTH(2),
-      .CNT_W(2)
-  ) u_sc_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (clear),
-      .in_valid (prs_dec_sc_valid & running),
-      .in_ready (sc_in_ready),
-      .in_data  (prs_dec_sc_data),
-      .out_valid(sc_valid),
-      .out_ready(sc_pop),
-      .out_data (sc_data),
-      .count    (sc_count)
-  );
+  assign prs_dq_sc_ready = running & ~sc_valid;
+  wire sc_push = prs_dec_sc_valid & prs_dq_sc_ready;
 
-  assign prs_dq_sc_ready = running & sc_in_ready;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sc_valid <= 1'b0;
+    end else if (clear) begin
+      sc_valid <= 1'b0;
+    end else if (sc_push) begin
+      sc_valid <= 1'b1;
+    end else if (sc_pop) begin
+      sc_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sc_push) begin
+      sc_data <= prs_dec_sc_data;
+    end
+  end
 
   wire [PRS_TC_W-1:0] sc_tile = tc_ring[tc_sc_ptr[1:0]];
   wire [4:0] sc_tile_beats = sc_tile[PRS_TC_MS_BEATS+:5];
@@ -168,7 +174,12 @@ module prs_dq #(
   reg [4:0] sc_beat;
   reg [15:0] tensor_scale[0:1];
 
-  wire sc_wr_valid = sc_pending & sc_room & (sc_tile_beats != 5'd0) & sc_valid;
+  // A tile's half is rewritten only after the datapath's last scale read of
+  // that tile, which with one span per cycle follows the end op's issue.
+  wire sc_hold;
+  wire sc_rd_half;
+  wire sc_wr_valid = sc_pending & sc_room & (sc_tile_beats != 5'd0) & sc_valid &
+      ~(sc_hold & (tc_sc_ptr[0] == sc_rd_half));
   wire sc_wr_ready;
   assign sc_pop = sc_wr_valid & sc_wr_ready;
   wire sc_tile_done = sc_pending & ((sc_tile_beats == 5'd0) | (sc_pop & (sc_beat == sc_tile_beats - 1'b1)));
@@ -203,11 +214,12 @@ module prs_dq #(
   end
 
   wire sc_rd_en;
-  wire sc_rd_half;
   wire [9:0] sc_rd_base;
-  wire [47:0] sc_rd_scales;
+  wire [16*SPANS-1:0] sc_rd_scales;
 
-  prs_dq_scale u_scale (
+  prs_dq_scale #(
+      .SPANS(SPANS)
+  ) u_scale (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (clear),
@@ -243,7 +255,7 @@ module prs_dq #(
       .in_valid(prs_lut_sp_valid),
       .in_ready(bd_in_ready),
       .in_data({
-        prs_lut_sp_end, prs_lut_sp_token, prs_lut_sp_row, prs_lut_sp_value, prs_lut_sp_mask
+        prs_lut_sp_end, prs_lut_sp_token, prs_lut_sp_row[7:0], prs_lut_sp_value, prs_lut_sp_mask
       }),
       .out_valid(bd_valid),
       .out_ready(bd_pop),
@@ -253,10 +265,8 @@ module prs_dq #(
 
   wire [2:0] bd_mask = bd_data[2:0];
   wire [3*ACC_W-1:0] bd_value = bd_data[3+:3*ACC_W];
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [23:0] bd_row = bd_data[3+3*ACC_W+:24];  // only the first row is read
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [2:0] bd_token = bd_data[3+3*ACC_W+24+:3];
+  wire [7:0] bd_row = bd_data[3+3*ACC_W+:8];  // the row in the row block
+  wire [2:0] bd_token = bd_data[3+3*ACC_W+8+:3];
   wire bd_end = bd_data[BUNDLE_W-1];
 
   always @(posedge clk or negedge rst_n) begin
@@ -304,8 +314,10 @@ module prs_dq #(
 
   // OP GENERATION
   // Per row and group, a packed lane row closes spans of three rows, and
-  // they are sent one row per op because each row owns its own (s, e).
-  wire serial = tile_group & tile_packed;
+  // they are sent one row per op because each row owns its own (s, e). With
+  // one span per cycle, every span is an op of its own, except the spans of
+  // one row per group, which stay one op and are summed in turn.
+  wire serial = (SPANS == 1) ? ~(tile_group & ~tile_packed) : (tile_group & tile_packed);
   wire [2:0] lanes_left = bd_mask & ~lanes_done;
   wire [2:0] lane_pick = lanes_left[0] ? 3'b001 : (lanes_left[1] ? 3'b010 : 3'b100);
   wire [2:0] lanes_now = serial ? lane_pick : lanes_left;
@@ -330,7 +342,7 @@ module prs_dq #(
   end
 
   // Only the first row of the bundle is read, and position j is that row plus j.
-  wire [7:0] op_row = bd_row[7:0] + {6'd0, lane_index};
+  wire [7:0] op_row = bd_row + {6'd0, lane_index};
   wire [ACC_W-1:0] lane_value = bd_value[lane_index*ACC_W+:ACC_W];
   wire [3*ACC_W-1:0] op_value = serial ? {{(2 * ACC_W) {1'b0}}, lane_value} : bd_value;
   wire [2:0] op_mask = serial ? 3'b001 : lanes_now;
@@ -382,13 +394,14 @@ module prs_dq #(
   wire res_half;
   wire [2:0] res_token;
   wire [7:0] res_row;
-  wire [2:0] res_mask;
-  wire [47:0] res_value;
+  wire [SPANS-1:0] res_mask;
+  wire [16*SPANS-1:0] res_value;
 
   prs_dq_fp #(
       .BUILD_R(BUILD_R),
       .ACC_W  (ACC_W),
-      .FRAC_W ((BUILD_R != 0) ? PRS_ACC_FRAC_R : 0)
+      .FRAC_W ((BUILD_R != 0) ? PRS_ACC_FRAC_R : 0),
+      .SPANS  (SPANS)
   ) u_fp (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -412,6 +425,7 @@ module prs_dq #(
       .op_absmax      (op_absmax),
       .op_tensor_scale(tensor_scale[tile_slot]),
       .sc_rd_en       (sc_rd_en),
+      .sc_rd_hold     (sc_hold),
       .sc_rd_half     (sc_rd_half),
       .sc_rd_base     (sc_rd_base),
       .sc_rd_scales   (sc_rd_scales),
@@ -431,7 +445,9 @@ module prs_dq #(
   wire ob_rd_grant;
   wire [255:0] ob_rd_data;
 
-  prs_dq_obuf u_obuf (
+  prs_dq_obuf #(
+      .SPANS(SPANS)
+  ) u_obuf (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (clear),

@@ -1,21 +1,23 @@
 // Output buffer of two row blocks, gathering results into words of sixteen rows.
-module prs_dq_obuf (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         clear,
+module prs_dq_obuf #(
+    parameter integer SPANS = 3
+) (
+    input  wire                clk,
+    input  wire                rst_n,
+    input  wire                clear,
     // results
-    input  wire         res_valid,
-    input  wire         res_end,
-    input  wire         res_half,
-    input  wire [  2:0] res_token,
-    input  wire [  7:0] res_row,
-    input  wire [  2:0] res_mask,
-    input  wire [ 47:0] res_value,
+    input  wire                res_valid,
+    input  wire                res_end,
+    input  wire                res_half,
+    input  wire [         2:0] res_token,
+    input  wire [         7:0] res_row,
+    input  wire [   SPANS-1:0] res_mask,
+    input  wire [16*SPANS-1:0] res_value,
     // reads for the write-back, data one cycle after a grant
-    input  wire         rd_en,
-    input  wire [  7:0] rd_addr,
-    output wire         rd_grant,
-    output wire [255:0] rd_data
+    input  wire                rd_en,
+    input  wire [         7:0] rd_addr,
+    output wire                rd_grant,
+    output wire [       255:0] rd_data
 );
 
   localparam integer WORD_W = 256;
@@ -25,25 +27,34 @@ module prs_dq_obuf (
   // LANE ADDRESSES
   // Lane j carries row res_row + j, so the lanes of one result span at
   // most two words.
-  wire [8:0] lane_row[0:2];
-  wire [ADDR_W-1:0] lane_addr[0:2];
+  wire [8:0] lane_row[0:SPANS-1];
+  wire [ADDR_W-1:0] lane_addr[0:SPANS-1];
+  reg [ADDR_W-1:0] top_addr;
 
   genvar j;
   generate
-    for (j = 0; j < 3; j = j + 1) begin : g_lane
+    for (j = 0; j < SPANS; j = j + 1) begin : g_lane
       assign lane_row[j]  = {1'b0, res_row} + j[8:0];
       assign lane_addr[j] = {res_half, res_token, lane_row[j][7:4]};
     end
   endgenerate
 
-  wire [ADDR_W-1:0] top_addr = res_mask[2] ? lane_addr[2] : (res_mask[1] ? lane_addr[1] : lane_addr[0]);
+  integer top;
+  always @(*) begin
+    top_addr = lane_addr[0];
+    for (top = 1; top < SPANS; top = top + 1) begin
+      if (res_mask[top]) begin
+        top_addr = lane_addr[top];
+      end
+    end
+  end
 
   // GATHER
   reg gather_valid;
   reg [ADDR_W-1:0] gather_addr;
   reg [WORD_W-1:0] gather_data;
 
-  wire data_in = res_valid & ~res_end & (res_mask != 3'b000);
+  wire data_in = res_valid & ~res_end & (res_mask != {SPANS{1'b0}});
   wire move_on = data_in & gather_valid & (gather_addr != top_addr);
   wire flush = res_valid & res_end & gather_valid;
 
@@ -54,7 +65,7 @@ module prs_dq_obuf (
   always @(*) begin
     old_merged = gather_data;
     new_merged = move_on ? {WORD_W{1'b0}} : gather_data;
-    for (lane = 0; lane < 3; lane = lane + 1) begin
+    for (lane = 0; lane < SPANS; lane = lane + 1) begin
       for (slot = 0; slot < ROWS_PER_WORD; slot = slot + 1) begin
         if (res_mask[lane] && lane_row[lane][3:0] == slot[3:0]) begin
           if (lane_addr[lane] == gather_addr) begin

@@ -1,19 +1,21 @@
-// Weight scale store of two tiles, three consecutive entries read per cycle.
-module prs_dq_scale (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         clear,
+// Weight scale store of two tiles, one or three consecutive entries read per cycle.
+module prs_dq_scale #(
+    parameter integer SPANS = 3
+) (
+    input  wire                clk,
+    input  wire                rst_n,
+    input  wire                clear,
     // beat writes
-    input  wire         wr_valid,
-    output wire         wr_ready,
-    input  wire         wr_half,
-    input  wire [  4:0] wr_beat,
-    input  wire [511:0] wr_data,
+    input  wire                wr_valid,
+    output wire                wr_ready,
+    input  wire                wr_half,
+    input  wire [         4:0] wr_beat,
+    input  wire [       511:0] wr_data,
     // entry reads, data one cycle after rd_en
-    input  wire         rd_en,
-    input  wire         rd_half,
-    input  wire [  9:0] rd_base,
-    output wire [ 47:0] rd_scales
+    input  wire                rd_en,
+    input  wire                rd_half,
+    input  wire [         9:0] rd_base,
+    output wire [16*SPANS-1:0] rd_scales
 );
 
   localparam integer WORD_W = 256;  // sixteen entries
@@ -37,8 +39,11 @@ module prs_dq_scale (
   reg bank0_tag_valid;
   reg bank1_tag_valid;
 
-  wire bank0_rd = rd_en & ~(bank0_tag_valid & (bank0_tag == bank0_rd_addr));
-  wire bank1_rd = rd_en & ~(bank1_tag_valid & (bank1_tag == bank1_rd_addr));
+  // A single entry needs only the bank of its own word.
+  wire bank0_used = (SPANS > 1) | ~first_word[0];
+  wire bank1_used = (SPANS > 1) | first_word[0];
+  wire bank0_rd = rd_en & bank0_used & ~(bank0_tag_valid & (bank0_tag == bank0_rd_addr));
+  wire bank1_rd = rd_en & bank1_used & ~(bank1_tag_valid & (bank1_tag == bank1_rd_addr));
 
   // WRITES YIELD TO READS
   // A beat is two words, the even one in bank 0 and the odd one in bank 1.
@@ -114,6 +119,6 @@ module prs_dq_scale (
   end
 
   wire [2*WORD_W-1:0] window = first_odd_s1 ? {bank0_rdata, bank1_rdata} : {bank1_rdata, bank0_rdata};
-  assign rd_scales = window[{1'b0, offset_s1, 4'b0}+:48];
+  assign rd_scales = window[{1'b0, offset_s1, 4'b0}+:16*SPANS];
 
 endmodule

@@ -1,4 +1,4 @@
-// One compensated accumulation step: (s, e) plus a term, or a bypass when the term is absent.
+// One compensated accumulation step: (s, e) plus a term.
 module prs_dq_twosum #(
     parameter integer LOW = 0
 ) (
@@ -6,7 +6,6 @@ module prs_dq_twosum #(
     input  wire [36:0] sum_in,
     input  wire [36:0] err_in,
     input  wire [36:0] term,
-    input  wire        use_term,
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [36:0] term_low,  // two adds after term, read only with LOW
     /* verilator lint_on UNUSEDSIGNAL */
@@ -30,18 +29,16 @@ module prs_dq_twosum #(
   );
 
   wire [FP_W-1:0] err_delayed;
-  wire [FP_W-1:0] sum_bypass;
-  wire use_mid;
 
   prs_dq_pipe #(
-      .WIDTH(2 * FP_W + 1),
+      .WIDTH(FP_W),
       .DEPTH(ADD_LAT)
   ) u_first_delay (
       .clk     (clk),
       .rst_n   (1'b1),
       .clear   (1'b0),
-      .in_data ({err_in, sum_in, use_term}),
-      .out_data({err_delayed, sum_bypass, use_mid})
+      .in_data (err_in),
+      .out_data(err_delayed)
   );
 
   // E PLUS ROUNDING ERROR
@@ -58,29 +55,25 @@ module prs_dq_twosum #(
       .err(err_unused)
   );
 
-  wire [FP_W-1:0] err_keep;
-  wire [FP_W-1:0] sum_keep;
   wire [FP_W-1:0] sum_new;
-  wire use_out;
 
   prs_dq_pipe #(
-      .WIDTH(3 * FP_W + 1),
+      .WIDTH(FP_W),
       .DEPTH(ADD_LAT)
   ) u_second_delay (
       .clk     (clk),
       .rst_n   (1'b1),
       .clear   (1'b0),
-      .in_data ({err_delayed, sum_bypass, sum_next, use_mid}),
-      .out_data({err_keep, sum_keep, sum_new, use_out})
+      .in_data (sum_next),
+      .out_data(sum_new)
   );
 
   generate
     if (LOW == 0) begin : g_pair
-      assign sum_out = use_out ? sum_new : sum_keep;
-      assign err_out = use_out ? err_next : err_keep;
+      assign sum_out = sum_new;
+      assign err_out = err_next;
     end else begin : g_triple
       // E PLUS LOW PART OF THE TERM
-      wire [FP_W-1:0] err_low;
       /* verilator lint_off UNUSEDSIGNAL */
       wire [FP_W-1:0] err_low_unused;  // dropped as above
       /* verilator lint_on UNUSEDSIGNAL */
@@ -89,27 +82,20 @@ module prs_dq_twosum #(
           .clk(clk),
           .a  (err_next),
           .b  (term_low),
-          .sum(err_low),
+          .sum(err_out),
           .err(err_low_unused)
       );
 
-      wire [FP_W-1:0] err_last;
-      wire [FP_W-1:0] sum_last;
-      wire use_last;
-
       prs_dq_pipe #(
-          .WIDTH(2 * FP_W + 1),
+          .WIDTH(FP_W),
           .DEPTH(ADD_LAT)
       ) u_third_delay (
           .clk     (clk),
           .rst_n   (1'b1),
           .clear   (1'b0),
-          .in_data ({err_keep, use_out ? sum_new : sum_keep, use_out}),
-          .out_data({err_last, sum_last, use_last})
+          .in_data (sum_new),
+          .out_data(sum_out)
       );
-
-      assign sum_out = sum_last;
-      assign err_out = use_last ? err_low : err_last;
     end
   endgenerate
 

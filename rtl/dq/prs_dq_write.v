@@ -28,7 +28,7 @@ module prs_dq_write #(
     output reg  [       7:0] aw_len,
     output reg               w_valid,
     input  wire              w_ready,
-    output reg  [     511:0] w_data,
+    output wire [     511:0] w_data,
     output reg  [      63:0] w_strb,
     output reg               w_last,
     input  wire              b_valid,
@@ -50,9 +50,6 @@ module prs_dq_write #(
   `include "prs_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer BEAT_FIFO_DEPTH = 2;
-  localparam integer BEAT_FIFO_CNT_W = 2;
-  localparam integer BEAT_REC_W = 512 + 64 + 1;
   localparam integer OUT_DEPTH = 16;
   localparam integer OUT_CNT_W = 5;
   localparam [ADDR_W-1:0] BEAT_STEP = 64;
@@ -73,14 +70,22 @@ module prs_dq_write #(
 
   assign active = blk_active;
 
+  // BURST SPLIT
+  // A token's beats form one burst, or two where they cross a 4 KiB page.
+  function [3:0] first_burst;
+    input [3:0] beats;
+    input [5:0] page_beat;
+    reg [6:0] to_boundary;
+    begin
+      to_boundary = 7'd64 - {1'b0, page_beat};
+      first_burst = ({3'd0, beats} <= to_boundary) ? beats : to_boundary[3:0];
+    end
+  endfunction
+
   // OUTSTANDING BURSTS
   wire out_push;
-  wire out_in_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire out_valid;  // a response always has a burst, see the bound checker
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [ADDR_W-1:0] out_addr;
-  wire [OUT_CNT_W-1:0] out_count;
+  reg [OUT_CNT_W-1:0] out_count;
+  wire out_in_ready = (out_count != OUT_DEPTH[OUT_CNT_W-1:0]);
 
   // AW ENGINE
   reg aw_busy;
@@ -88,33 +93,52 @@ module prs_dq_write #(
   reg [3:0] aw_token;
   reg [ADDR_W-1:0] aw_base;
 
-  wire [6:0] to_boundary = 7'd64 - {1'b0, aw_base[11:6]};
-  wire fits = {3'd0, beats_per_token} <= to_boundary;
-  wire [3:0] first_beats = fits ? beats_per_token : to_boundary[3:0];
+  wire [3:0] first_beats = first_burst(beats_per_token, aw_base[11:6]);
   wire [3:0] second_beats = beats_per_token - first_beats;
   wire [ADDR_W-1:0] second_addr = aw_base + {{(ADDR_W - 10) {1'b0}}, first_beats, 6'd0};
   wire [ADDR_W-1:0] aw_addr_next = aw_second ? second_addr : aw_base;
   wire [3:0] aw_beats_next = aw_second ? second_beats : first_beats;
-  wire aw_token_done = aw_second | fits;
-
-  prs_fifo #(
-      .WIDTH(ADDR_W),
-      .DEPTH(OUT_DEPTH),
-      .CNT_W(OUT_CNT_W)
-  ) u_outstanding (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (clear),
-      .in_valid (out_push),
-      .in_ready (out_in_ready),
-      .in_data  (aw_addr_next),
-      .out_valid(out_valid),
-      .out_ready(b_valid),
-      .out_data (out_addr),
-      .count    (out_count)
-  );
+  wire aw_token_done = aw_second | (first_beats == beats_per_token);
 
   assign out_push = aw_busy & (~aw_valid | aw_ready) & ~flush_req & out_in_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_count <= {OUT_CNT_W{1'b0}};
+    end else if (clear) begin
+      out_count <= {OUT_CNT_W{1'b0}};
+    end else begin
+      out_count <= out_count + {{(OUT_CNT_W - 1) {1'b0}}, out_push} -
+          {{(OUT_CNT_W - 1) {1'b0}}, b_valid};
+    end
+  end
+
+  // RESPONSE ADDRESSES
+  // Responses return in burst order, so a second walk over the block's
+  // bursts gives the address of each response without storing it.
+  reg b_second;
+  reg [ADDR_W-1:0] b_base;
+
+  wire [3:0] b_first_beats = first_burst(beats_per_token, b_base[11:6]);
+  wire [ADDR_W-1:0] b_addr = b_second ? b_base + {{(ADDR_W - 10) {1'b0}}, b_first_beats, 6'd0} :
+      b_base;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_second <= 1'b0;
+      b_base   <= {ADDR_W{1'b0}};
+    end else if (start) begin
+      b_second <= 1'b0;
+      b_base   <= block_base;
+    end else if (b_valid) begin
+      if (b_second || b_first_beats == beats_per_token) begin
+        b_second <= 1'b0;
+        b_base   <= b_base + {{(ADDR_W - 32) {1'b0}}, stride_q};
+      end else begin
+        b_second <= 1'b1;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -160,8 +184,9 @@ module prs_dq_write #(
   // W ALLOWANCE
   // Beats of a burst are sent only after its AW, so W follows AW order.
   reg [OUT_CNT_W-1:0] w_bursts;
-  wire beat_load;
-  wire beat_load_last;
+  wire w_fire = w_valid & w_ready;
+  wire [OUT_CNT_W-1:0] w_bursts_next = w_bursts + {{(OUT_CNT_W - 1) {1'b0}}, aw_valid & aw_ready} -
+      {{(OUT_CNT_W - 1) {1'b0}}, w_fire & w_last};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -169,31 +194,30 @@ module prs_dq_write #(
     end else if (clear) begin
       w_bursts <= {OUT_CNT_W{1'b0}};
     end else begin
-      w_bursts <= w_bursts + {{(OUT_CNT_W - 1) {1'b0}}, aw_valid & aw_ready} -
-          {{(OUT_CNT_W - 1) {1'b0}}, beat_load & beat_load_last};
+      w_bursts <= w_bursts_next;
     end
   end
 
   // READ ENGINE
+  // A beat is its two buffer words. The high word stays on the buffer's
+  // read port, which holds its data until the next read, and the low word
+  // waits in a register, so the beat is sent from there. The next beat's
+  // first read goes out in the cycle the held beat is taken.
   reg rd_busy;
   reg rd_phase;
   reg [3:0] rd_token;
   reg [2:0] rd_beat;
   reg [ADDR_W-1:0] rd_base;
   reg [ADDR_W-1:0] rd_beat_addr;
-  reg assembling;
   reg low_pending;
-  reg high_pending;
+  reg beat_held;
   reg [255:0] low_word;
-  reg [63:0] beat_strb;
-  reg beat_last;
 
-  wire [BEAT_FIFO_CNT_W-1:0] beat_count;
-  wire beat_room = ({1'b0, beat_count} + {{BEAT_FIFO_CNT_W{1'b0}}, assembling}) <
-      BEAT_FIFO_DEPTH[BEAT_FIFO_CNT_W:0];
-  wire rd_start = rd_busy & ~rd_phase & beat_room;
+  wire rd_start = rd_busy & ~rd_phase & (~beat_held | w_fire);
   assign rd_en   = rd_start | (rd_busy & rd_phase);
   assign rd_addr = {half_q, rd_token[2:0], rd_beat, rd_phase};
+  wire high_grant = rd_busy & rd_phase & rd_grant;
+  wire held_next = high_grant | (beat_held & ~w_fire);
 
   wire final_beat = (rd_beat == last_beat);
   wire [5:0] tail_outputs = {1'b0, rows_q[4:0]};
@@ -209,21 +233,19 @@ module prs_dq_write #(
       rd_beat <= 3'd0;
       rd_base <= {ADDR_W{1'b0}};
       rd_beat_addr <= {ADDR_W{1'b0}};
-      assembling <= 1'b0;
       low_pending <= 1'b0;
-      high_pending <= 1'b0;
+      beat_held <= 1'b0;
+      w_valid <= 1'b0;
     end else if (clear) begin
       rd_busy <= 1'b0;
       rd_phase <= 1'b0;
-      assembling <= 1'b0;
       low_pending <= 1'b0;
-      high_pending <= 1'b0;
+      beat_held <= 1'b0;
+      w_valid <= 1'b0;
     end else begin
-      low_pending  <= rd_start & rd_grant;
-      high_pending <= rd_busy & rd_phase & rd_grant;
-      if (high_pending) begin
-        assembling <= 1'b0;
-      end
+      low_pending <= rd_start & rd_grant;
+      beat_held <= held_next;
+      w_valid <= held_next & (w_bursts_next != {OUT_CNT_W{1'b0}});
       if (start) begin
         rd_busy <= 1'b1;
         rd_phase <= 1'b0;
@@ -233,8 +255,7 @@ module prs_dq_write #(
         rd_beat_addr <= block_base;
       end else if (rd_en && rd_grant) begin
         if (!rd_phase) begin
-          rd_phase   <= 1'b1;
-          assembling <= 1'b1;
+          rd_phase <= 1'b1;
         end else begin
           rd_phase <= 1'b0;
           if (final_beat) begin
@@ -256,61 +277,15 @@ module prs_dq_write #(
 
   always @(posedge clk) begin
     if (rd_start && rd_grant) begin
-      beat_strb <= start_strb;
-      beat_last <= start_last;
+      w_strb <= start_strb;
+      w_last <= start_last;
     end
     if (low_pending) begin
       low_word <= rd_data;
     end
   end
 
-  // BEAT QUEUE
-  wire beat_valid;
-  wire [BEAT_REC_W-1:0] beat_rec;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire beat_in_ready;  // reads start only with room for the beat
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  prs_fifo #(
-      .WIDTH(BEAT_REC_W),
-      .DEPTH(BEAT_FIFO_DEPTH),
-      .CNT_W(BEAT_FIFO_CNT_W)
-  ) u_beats (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (clear),
-      .in_valid (high_pending),
-      .in_ready (beat_in_ready),
-      .in_data  ({beat_last, beat_strb, rd_data, low_word}),
-      .out_valid(beat_valid),
-      .out_ready(beat_load),
-      .out_data (beat_rec),
-      .count    (beat_count)
-  );
-
-  // W REGISTER
-  assign beat_load = beat_valid & (~w_valid | w_ready) & (w_bursts != {OUT_CNT_W{1'b0}});
-  assign beat_load_last = beat_rec[BEAT_REC_W-1];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      w_valid <= 1'b0;
-    end else if (clear) begin
-      w_valid <= 1'b0;
-    end else if (beat_load) begin
-      w_valid <= 1'b1;
-    end else if (w_ready) begin
-      w_valid <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (beat_load) begin
-      w_last <= beat_rec[BEAT_REC_W-1];
-      w_strb <= beat_rec[BEAT_REC_W-2-:64];
-      w_data <= beat_rec[511:0];
-    end
-  end
+  assign w_data = {rd_data, low_word};
 
   // RESPONSES AND STATUS
   wire b_error = b_valid & b_resp[1];
@@ -353,7 +328,7 @@ module prs_dq_write #(
       end else begin
         if (b_error && !err_seen) begin
           err_seen <= 1'b1;
-          err_loc  <= out_addr;
+          err_loc  <= b_addr;
         end
         if (finished) begin
           blk_active <= 1'b0;

@@ -6,24 +6,25 @@ COCOTB_TEST_MODULES := test_dq
 SEED ?= 7
 export COCOTB_RANDOM_SEED := $(SEED)
 BUILD_R ?= 0
-export BUILD_R
+LANES ?= 96
+export BUILD_R LANES
 PYTHON ?= python3
 
 # RTL_ROOT points at a copy of the tree to run a planted fault against this bench.
 RTL_ROOT ?= $(REPO)
-SIM_BUILD ?= $(REPO)/build/dq/sim_build_r$(BUILD_R)
+SIM_BUILD ?= $(REPO)/build/dq/sim_build_r$(BUILD_R)_l$(LANES)
 VERILOG_SOURCES := $(RTL_ROOT)/rtl/common/prs_fifo.v \
                    $(RTL_ROOT)/rtl/common/prs_ram_sp.v \
                    $(addprefix $(RTL_ROOT)/,$(shell cat $(REPO)/rtl/dq/files.f)) \
                    $(addprefix $(REPO)/,$(shell cat $(REPO)/dv/checkers/dq.f))
 
 EXTRA_ARGS += +incdir+$(RTL_ROOT)/rtl/include --assert --x-assign unique --x-initial unique \
-              -GBUILD_R=$(BUILD_R)
+              -GBUILD_R=$(BUILD_R) -GLANES=$(LANES)
 PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
 BUILD_ARGS += $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(shell nproc))
 
-# The model check and both builds run by default, each build with its own
-# results file, and the first failure stops the run.
+# The model check and both builds run by default at the width LANES names,
+# each build with its own results file, and the first failure stops the run.
 .DEFAULT_GOAL := regress
 
 include $(shell cocotb-config --makefiles)/Makefile.sim
@@ -35,7 +36,7 @@ model:
 # The build folder is named here, because the cocotb makefiles export
 # SIM_BUILD, so the inner make would otherwise inherit the outer build's.
 regress: model
-	$(MAKE) sim BUILD_R=0 SIM_BUILD=$(REPO)/build/dq/sim_build_r0 \
-	  COCOTB_RESULTS_FILE=$(REPO)/build/dq/results_r0.xml
-	$(MAKE) sim BUILD_R=1 SIM_BUILD=$(REPO)/build/dq/sim_build_r1 \
-	  COCOTB_RESULTS_FILE=$(REPO)/build/dq/results_r1.xml
+	$(MAKE) sim BUILD_R=0 SIM_BUILD=$(REPO)/build/dq/sim_build_r0_l$(LANES) \
+	  COCOTB_RESULTS_FILE=$(REPO)/build/dq/results_r0_l$(LANES).xml
+	$(MAKE) sim BUILD_R=1 SIM_BUILD=$(REPO)/build/dq/sim_build_r1_l$(LANES) \
+	  COCOTB_RESULTS_FILE=$(REPO)/build/dq/results_r1_l$(LANES).xml

@@ -22,6 +22,8 @@ TC = {"SLOT": 0, "RB": 1, "ROWS": 9, "SLICE": 18, "K0": 25, "KW": 40, "GROUPS": 
 TENSOR, ROW, GROUP = 0, 1, 2
 CREDITS = 16
 BUILD_R = int(os.environ.get("BUILD_R", "0"))
+LANES = int(os.environ.get("LANES", "96"))
+SPANS = 1 if LANES < 96 else 3  # spans the datapath takes per cycle
 ACC_W = 40 if BUILD_R else 32
 FRAC_W = 9 if BUILD_R else 0  # build R sums carry residual fractions
 
@@ -410,7 +412,7 @@ class Bench:
         state["half_state"] = [int(dut.half_state[i].value) for i in range(2)]
         state["credits"] = self.credits
         for n in ["aw_busy", "aw_token", "rd_busy", "rd_token", "rd_beat", "rd_phase", "out_count",
-                  "w_bursts", "beat_count", "assembling", "aw_valid", "w_valid"]:
+                  "w_bursts", "beat_held", "aw_valid", "w_valid"]:
             state[n] = int(getattr(dut.u_write, n).value)
         state["bursts"] = len(self.bursts)
         dut._log.error("stuck: %s", state)
@@ -572,6 +574,12 @@ async def test_random_row_tensor(dut):
 async def test_random_group(dut):
     """Random per-group jobs, including packed tails and one-row tiles."""
     await random_jobs(dut, 4, [GROUP], 4)
+
+
+@cocotb.test()
+async def test_random_mixed(dut):
+    """Random jobs whose scale modes alternate, so row results follow group results."""
+    await random_jobs(dut, 15, [GROUP, ROW, TENSOR, GROUP], 4)
 
 
 @cocotb.test()
@@ -750,7 +758,11 @@ async def measure_rate(dut, bench, jobs):
 
 @cocotb.test()
 async def test_throughput(dut):
-    """With no stalls around it, the unit takes one bundle per cycle per row and per group."""
+    """With no stalls around it, the unit takes one span per cycle per lane of its datapath.
+
+    Every bundle here carries three spans, so 96 lanes take a bundle per cycle and
+    24 lanes a bundle every three cycles.
+    """
     bench, rng = await start(dut, 12, gap_p=0.0, aw_ready_p=1.0, w_ready_p=1.0,
                              commit_delay=(0, 0))
     rates = {}
@@ -764,7 +776,7 @@ async def test_throughput(dut):
         check_memory(bench, [job])
     dut._log.info("bundles per cycle: %s", rates)
     for name, rate in rates.items():
-        assert rate >= 0.95, f"{name}: {rate:.3f} bundles per cycle"
+        assert rate >= 0.95 * SPANS / 3, f"{name}: {rate:.3f} bundles per cycle"
 
 
 @cocotb.test()
