@@ -278,6 +278,57 @@ In build R the dequantize unit keeps the low part of each per-group product,
 so a step of the compensated sum takes a third add and 15 cycles instead of
 10.
 
+Activation unit
+~~~~~~~~~~~~~~~
+
+Both passes over a token go through the same intake at one beat per cycle.
+It registers the beat with its burst tag, then each value's mask for K,
+magnitude key and non-finite flag, then the four largest keys and the first
+failing lane. An error response ranks ahead of the beat's values. A fourth
+stage finds the beat's maximum and the token's running maximum. A token's
+absmax is stored after its last first-pass beat, one cycle before its first
+second-pass beat can reach the quantizer.
+
+The quantizer takes LANES / 3 values per cycle, a whole beat with 96 lanes
+and a quarter of one with 24. Every stage runs on its own gated clock, which
+ticks only for a valid group, so its registers need no enable mux. Sums of
+four q, then of up to four such sums, then the group's sum and the running
+sum form the token sums, which land two cycles after the token's last group.
+
+With 96 lanes, the q values of a beat go into a q buffer of 512 entries in
+two single-port banks, and the writer takes one entry per cycle. With 24
+lanes, the checked second-pass beats are buffered instead, 256 beats with the
+low half in one bank and the high half in the other. A reader walks the beats
+in groups of eight values, with the slot, batch and K of each job from its
+own job queue, so the banks hold only values. The read data of a bank holds
+until its next read, so one read serves two groups, and the other bank is
+read while the first is used. A beat write takes both banks and delays the
+reads. A group is only sent into the quantizer when a ten-entry FIFO behind
+it has room for every group in flight, so the quantizer never stalls. One
+register stage ahead of the FIFO keeps each token's sum ahead of its count.
+
+The read issue sends a second-pass burst only when the buffer, less one
+burst, can take every beat already requested, because the read data port
+cannot be held. The buffer is 512 q entries with 96 lanes and 256 beats with
+24 lanes.
+
+The writer packs the q groups into 32-byte words of the scratchpad ring. A
+group is rotated by the write offset modulo its size and repeated across the
+word, so a byte merge places it at any offset. A token's last bytes are
+written at once, so its count rises only when the token is complete.
+
+The scratchpad is eight word-interleaved banks of 256 words. A read at any
+byte address takes the addressed word and the one after it, which is in the
+next bank. Each byte position picks one of the two words by comparing itself
+with the offset, and the merged word is then rotated down by the offset. Reads
+win a bank conflict and the writer waits.
+
+With 24 lanes, a job's quantize pass takes at least B * K / 8 cycles. In the
+unit testbench (``make -C dv/unit/act LANES=24``, ``test_throughput``), two
+tokens of 32,768 values take 10,371 cycles from the first to the last read
+beat, against 4,096 with 96 lanes. The loss over the eight-value rate comes
+from bursts of buffer writes, which hold off the reads of both banks.
+
 Tile buffer
 ~~~~~~~~~~~
 

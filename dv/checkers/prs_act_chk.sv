@@ -1,6 +1,7 @@
 // Bound checker of the activation unit.
 module prs_act_chk #(
-    parameter integer ADDR_W = 40
+    parameter integer ADDR_W = 40,
+    parameter integer BUF_DEPTH = 512
 ) (
     input wire              clk,
     input wire              rst_n,
@@ -28,8 +29,10 @@ module prs_act_chk #(
     input wire [       2:0] prs_act_token_s3,
     input wire [      15:0] prs_act_absmax_done,
     input wire [      15:0] prs_act_tsum_done,
-    input wire              prs_act_q_valid_s10,
-    input wire [       9:0] prs_act_qbuf_count,
+    input wire              prs_act_q_push,
+    input wire              prs_act_q_room,
+    input wire              prs_act_buf_push,
+    input wire [       9:0] prs_act_buf_count,
     input wire [      15:0] prs_act_wr_ptr,
     input wire [       5:0] prs_act_wr_bytes
 );
@@ -102,9 +105,17 @@ module prs_act_chk #(
       (({1'b0, write_offset} + {11'd0, prs_act_wr_bytes}) <= prs_act_occupancy));
 
   // BUFFERS
-  a_qbuf_room :
+  // The buffer behind the checks holds q beats with 96 lanes and checked
+  // beats with 24, and the read issue keeps room for every burst.
+  localparam [9:0] BUF_FULL = BUF_DEPTH[9:0];
+
+  a_buf_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      prs_act_q_valid_s10 |-> (prs_act_qbuf_count < 10'd512));
+      prs_act_buf_push |-> (prs_act_buf_count < BUF_FULL));
+
+  a_q_room :
+  assert property (@(posedge clk) disable iff (!rst_n || prs_seq_flush)
+      prs_act_q_push |-> prs_act_q_room);
 
   // ORDER OF RESULTS
   a_absmax_before_quant :
@@ -131,7 +142,8 @@ module prs_act_chk #(
 endmodule
 
 bind prs_act prs_act_chk #(
-    .ADDR_W(ADDR_W)
+    .ADDR_W   (ADDR_W),
+    .BUF_DEPTH(BUF_DEPTH)
 ) u_prs_act_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
@@ -159,8 +171,10 @@ bind prs_act prs_act_chk #(
     .prs_act_token_s3      (prs_act_token_s3),
     .prs_act_absmax_done   (prs_act_absmax_done),
     .prs_act_tsum_done     (prs_act_tsum_done),
-    .prs_act_q_valid_s10   (prs_act_q_valid_s10),
-    .prs_act_qbuf_count    (prs_act_qbuf_count),
+    .prs_act_q_push        (prs_act_q_push),
+    .prs_act_q_room        (prs_act_q_room),
+    .prs_act_buf_push      (prs_act_buf_push),
+    .prs_act_buf_count     (prs_act_buf_count),
     .prs_act_wr_ptr        (prs_act_wr_ptr),
     .prs_act_wr_bytes      (prs_act_wr_bytes)
 );

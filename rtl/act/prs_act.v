@@ -36,6 +36,7 @@ module prs_act (
   parameter integer BUILD_R = 0;
   /* verilator lint_on UNUSEDPARAM */
   parameter integer ADDR_W = 40;
+  parameter integer LANES = 96;
 
   /* verilator lint_off UNUSEDPARAM */  // shared constants, few used here
   `undef PRS_DEFS_VH
@@ -49,7 +50,10 @@ module prs_act (
   localparam integer BEAT_W = 10;
   localparam integer LEN_W = 4;
   localparam integer NLAST_W = 6;
-  localparam integer Q_BEAT_W = 256;
+  localparam integer VALUES = LANES / 3;  // quantized per cycle
+  localparam integer Q_GROUP_W = 8 * VALUES;
+  localparam integer BUF_DEPTH = (VALUES == 32) ? 512 : 256;
+  localparam integer Q_FIFO_DEPTH = 10;  // covers the eight stages from the buffer
 
   input wire clk;
   input wire rst_n;
@@ -101,19 +105,29 @@ module prs_act (
   wire                   prs_act_halt;
   wire                   prs_act_quant_valid_s3;
   wire [ PRS_BEAT_W-1:0] prs_act_data_s3;
+  /* verilator lint_off UNUSEDSIGNAL */  // with 24 lanes the beat buffer finds these itself
   wire [           31:0] prs_act_mask_s3;
   wire                   prs_act_slot_s3;
   wire [    TOKEN_W-1:0] prs_act_token_s3;
   wire                   prs_act_first_s3;
   wire                   prs_act_tlast_s3;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                   prs_act_group_valid;
+  wire [  VALUES*16-1:0] prs_act_group_data;
+  wire [     VALUES-1:0] prs_act_group_mask;
+  wire                   prs_act_group_slot;
+  wire [    TOKEN_W-1:0] prs_act_group_token;
+  wire                   prs_act_group_first;
+  wire                   prs_act_group_tlast;
   wire                   prs_act_q_valid_s10;
-  wire [   Q_BEAT_W-1:0] prs_act_q_s10;
+  wire [  Q_GROUP_W-1:0] prs_act_q_s10;
+  wire                   prs_act_buf_pop;
   wire                   prs_act_chunk_valid;
   wire                   prs_act_chunk_ready;
-  wire [   Q_BEAT_W-1:0] prs_act_chunk_data;
+  wire [  Q_GROUP_W-1:0] prs_act_chunk_data;
   wire                   prs_act_wr_req;
   wire [           10:0] prs_act_wr_word;
-  wire [   Q_BEAT_W-1:0] prs_act_wr_data;
+  wire [          255:0] prs_act_wr_data;
   wire                   prs_act_wr_grant;
 
   // CHECKER VIEW
@@ -123,14 +137,18 @@ module prs_act (
   wire [           15:0] prs_act_head;
   wire [SLOT_TOKENS-1:0] prs_act_absmax_done;
   wire [SLOT_TOKENS-1:0] prs_act_tsum_done;
-  wire [            9:0] prs_act_qbuf_count;
+  wire                   prs_act_buf_push;
+  wire [            9:0] prs_act_buf_count;
+  wire                   prs_act_q_push;
+  wire                   prs_act_q_room;
   wire [           15:0] prs_act_wr_ptr;
   wire [            5:0] prs_act_wr_bytes;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // READ ISSUE
   prs_act_fetch #(
-      .ADDR_W(ADDR_W)
+      .ADDR_W   (ADDR_W),
+      .BUF_DEPTH(BUF_DEPTH)
   ) u_fetch (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -161,7 +179,7 @@ module prs_act (
       .prs_act_head        (prs_act_head),
       .prs_tbl_free_valid  (prs_tbl_free_valid),
       .prs_tbl_free_bytes  (prs_tbl_free_bytes),
-      .prs_act_qbuf_pop    (prs_act_chunk_ready),
+      .prs_act_buf_pop     (prs_act_buf_pop),
       .prs_act_halt        (prs_act_halt),
       .prs_seq_flush_req   (prs_seq_flush_req),
       .prs_seq_flush       (prs_seq_flush),
@@ -208,16 +226,132 @@ module prs_act (
   );
 
   // QUANTIZE
-  prs_act_quant u_quant (
+  // With 96 lanes a whole beat is quantized per cycle and its q values are
+  // buffered ahead of the writer. With 24 lanes the checked beats are
+  // buffered instead and eight values a cycle are quantized, no more than a
+  // small FIFO behind the quantizer can take.
+  generate
+    if (VALUES == 32) begin : g_beat
+      assign prs_act_group_valid = prs_act_quant_valid_s3;
+      assign prs_act_group_data  = prs_act_data_s3;
+      assign prs_act_group_mask  = prs_act_mask_s3;
+      assign prs_act_group_slot  = prs_act_slot_s3;
+      assign prs_act_group_token = prs_act_token_s3;
+      assign prs_act_group_first = prs_act_first_s3;
+      assign prs_act_group_tlast = prs_act_tlast_s3;
+      assign prs_act_buf_push    = prs_act_q_valid_s10;
+      assign prs_act_buf_pop     = prs_act_chunk_ready;
+      assign prs_act_q_push      = prs_act_q_valid_s10;
+      assign prs_act_q_room      = (prs_act_buf_count < BUF_DEPTH[9:0]);
+
+      prs_act_qbuf #(
+          .WIDTH(Q_GROUP_W)
+      ) u_qbuf (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .clear     (prs_seq_flush),
+          .push_valid(prs_act_q_valid_s10),
+          .push_data (prs_act_q_s10),
+          .pop_valid (prs_act_chunk_valid),
+          .pop_ready (prs_act_chunk_ready),
+          .pop_data  (prs_act_chunk_data),
+          .ram_count (prs_act_buf_count)
+      );
+    end else begin : g_group
+      reg [3:0] in_flight;  // groups inside the quantizer
+      wire [3:0] fifo_count;
+      wire room = ({1'b0, in_flight} + {1'b0, fifo_count}) < Q_FIFO_DEPTH[4:0];
+      wire [8:0] raw_count;
+      wire fifo_ready;
+
+      assign prs_act_q_room    = fifo_ready;
+      assign prs_act_buf_push  = prs_act_quant_valid_s3;
+      assign prs_act_buf_count = {1'b0, raw_count};
+
+      prs_act_rbuf u_rbuf (
+          .clk                 (clk),
+          .rst_n               (rst_n),
+          .clear               (prs_seq_flush),
+          .push_valid          (prs_act_quant_valid_s3),
+          .push_data           (prs_act_data_s3),
+          .prs_act_accept      (prs_act_accept),
+          .prs_seq_act_slot    (prs_seq_act_slot),
+          .prs_act_accept_batch(prs_act_accept_batch),
+          .prs_act_accept_k    (prs_act_accept_k),
+          .room                (room),
+          .group_valid         (prs_act_group_valid),
+          .group_data          (prs_act_group_data),
+          .group_mask          (prs_act_group_mask),
+          .group_slot          (prs_act_group_slot),
+          .group_token         (prs_act_group_token),
+          .group_first         (prs_act_group_first),
+          .group_tlast         (prs_act_group_tlast),
+          .pop                 (prs_act_buf_pop),
+          .count               (raw_count)
+      );
+
+      // One more stage ahead of the FIFO keeps the token's sum ahead of its
+      // count, as the q buffer does with 96 lanes.
+      reg prs_act_q_valid_s11;
+      reg [Q_GROUP_W-1:0] prs_act_q_s11;
+      wire gclk_s11;
+
+      prs_clk_gate u_gate_s11 (
+          .clk (clk),
+          .en  (prs_act_q_valid_s10),
+          .gclk(gclk_s11)
+      );
+
+      always @(posedge gclk_s11) begin
+        prs_act_q_s11 <= prs_act_q_s10;
+      end
+
+      assign prs_act_q_push = prs_act_q_valid_s11;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          prs_act_q_valid_s11 <= 1'b0;
+          in_flight           <= 4'd0;
+        end else if (prs_seq_flush) begin
+          prs_act_q_valid_s11 <= 1'b0;
+          in_flight           <= 4'd0;
+        end else begin
+          prs_act_q_valid_s11 <= prs_act_q_valid_s10;
+          in_flight <= in_flight + {3'd0, prs_act_group_valid} - {3'd0, prs_act_q_valid_s11};
+        end
+      end
+
+      prs_fifo #(
+          .WIDTH(Q_GROUP_W),
+          .DEPTH(Q_FIFO_DEPTH),
+          .CNT_W(4)
+      ) u_q_fifo (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .clear    (prs_seq_flush),
+          .in_valid (prs_act_q_valid_s11),
+          .in_ready (fifo_ready),
+          .in_data  (prs_act_q_s11),
+          .out_valid(prs_act_chunk_valid),
+          .out_ready(prs_act_chunk_ready),
+          .out_data (prs_act_chunk_data),
+          .count    (fifo_count)
+      );
+    end
+  endgenerate
+
+  prs_act_quant #(
+      .VALUES(VALUES)
+  ) u_quant (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .prs_act_quant_valid_s3(prs_act_quant_valid_s3),
-      .prs_act_data_s3       (prs_act_data_s3),
-      .prs_act_mask_s3       (prs_act_mask_s3),
-      .prs_act_slot_s3       (prs_act_slot_s3),
-      .prs_act_token_s3      (prs_act_token_s3),
-      .prs_act_first_s3      (prs_act_first_s3),
-      .prs_act_tlast_s3      (prs_act_tlast_s3),
+      .prs_act_quant_valid_s3(prs_act_group_valid),
+      .prs_act_data_s3       (prs_act_group_data),
+      .prs_act_mask_s3       (prs_act_group_mask),
+      .prs_act_slot_s3       (prs_act_group_slot),
+      .prs_act_token_s3      (prs_act_group_token),
+      .prs_act_first_s3      (prs_act_group_first),
+      .prs_act_tlast_s3      (prs_act_group_tlast),
       .prs_act_absmax        (prs_act_absmax),
       .prs_act_q_valid_s10   (prs_act_q_valid_s10),
       .prs_act_q_s10         (prs_act_q_s10),
@@ -228,23 +362,10 @@ module prs_act (
       .prs_seq_flush         (prs_seq_flush)
   );
 
-  // Q BUFFER
-  prs_act_qbuf #(
-      .WIDTH(Q_BEAT_W)
-  ) u_qbuf (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (prs_seq_flush),
-      .push_valid(prs_act_q_valid_s10),
-      .push_data (prs_act_q_s10),
-      .pop_valid (prs_act_chunk_valid),
-      .pop_ready (prs_act_chunk_ready),
-      .pop_data  (prs_act_chunk_data),
-      .ram_count (prs_act_qbuf_count)
-  );
-
   // WRITER
-  prs_act_pack u_pack (
+  prs_act_pack #(
+      .CHUNK_BYTES(VALUES)
+  ) u_pack (
       .clk                 (clk),
       .rst_n               (rst_n),
       .prs_act_accept      (prs_act_accept),

@@ -29,7 +29,7 @@ module prs_act_fetch (
     prs_act_head,
     prs_tbl_free_valid,
     prs_tbl_free_bytes,
-    prs_act_qbuf_pop,
+    prs_act_buf_pop,
     prs_act_halt,
     prs_seq_flush_req,
     prs_seq_flush,
@@ -37,6 +37,7 @@ module prs_act_fetch (
 );
 
   parameter integer ADDR_W = 40;
+  parameter integer BUF_DEPTH = 512;  // beats the buffer behind the checks can take
 
   /* verilator lint_off UNUSEDPARAM */  // shared constants, few used here
   `undef PRS_DEFS_VH
@@ -50,7 +51,6 @@ module prs_act_fetch (
   localparam integer LEN_W = 4;
   localparam integer NLAST_W = 6;  // values in the last beat of a token, 1..32
   localparam integer SPACE_W = 17;
-  localparam integer QBUF_DEPTH = 512;
   localparam integer QBUF_W = 10;
   localparam integer TAG_DEPTH = 16;
   localparam integer TAG_CNT_W = 5;
@@ -73,7 +73,7 @@ module prs_act_fetch (
   localparam [1:0] ST_RUN = 2'd2;
 
   localparam [SPACE_W-1:0] SPAD_BYTES = PRS_SPAD_BYTES[SPACE_W-1:0];
-  localparam integer QBUF_ROOM_INT = QBUF_DEPTH - PRS_WF_BURST_BEATS;  // room for a whole burst
+  localparam integer QBUF_ROOM_INT = BUF_DEPTH - PRS_WF_BURST_BEATS;  // room for a whole burst
   localparam [QBUF_W-1:0] QBUF_ROOM = QBUF_ROOM_INT[QBUF_W-1:0];
 
   input wire clk;
@@ -105,7 +105,7 @@ module prs_act_fetch (
   output reg [15:0] prs_act_head;
   input wire prs_tbl_free_valid;
   input wire [16:0] prs_tbl_free_bytes;
-  input wire prs_act_qbuf_pop;
+  input wire prs_act_buf_pop;
   input wire prs_act_halt;
   input wire prs_seq_flush_req;
   input wire prs_seq_flush;
@@ -316,7 +316,7 @@ module prs_act_fetch (
       prs_act_occupancy <= prs_act_occupancy + (reserve ? job_bytes_r : {SPACE_W{1'b0}}) -
                            (prs_tbl_free_valid ? prs_tbl_free_bytes : {SPACE_W{1'b0}});
       qbuf_used_r <= qbuf_used_r + ((issue && pass_r) ? {5'd0, burst_beats} : {QBUF_W{1'b0}}) -
-                     {{(QBUF_W - 1) {1'b0}}, prs_act_qbuf_pop};
+                     {{(QBUF_W - 1) {1'b0}}, prs_act_buf_pop};
     end
   end
 

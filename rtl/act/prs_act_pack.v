@@ -1,30 +1,35 @@
-// Scratchpad writer: packs quantized beats into whole words and counts tokens.
-module prs_act_pack (
-    input  wire           clk,
-    input  wire           rst_n,
-    input  wire           prs_act_accept,
-    input  wire           prs_seq_act_slot,
-    input  wire [    3:0] prs_act_accept_batch,
-    input  wire [   14:0] prs_act_accept_k,
-    input  wire           prs_act_chunk_valid,
-    output wire           prs_act_chunk_ready,
-    input  wire [  255:0] prs_act_chunk_data,
-    output wire           prs_act_wr_req,
-    output wire [   10:0] prs_act_wr_word,
-    output wire [  255:0] prs_act_wr_data,
-    input  wire           prs_act_wr_grant,
-    output wire [   15:0] prs_act_wr_ptr,
-    output wire [    5:0] prs_act_wr_bytes,
-    output reg  [2*4-1:0] prs_act_tokens,
-    input  wire           prs_seq_flush
+// Scratchpad writer: packs quantized groups into whole words and counts tokens.
+module prs_act_pack #(
+    parameter integer CHUNK_BYTES = 32  // 32 or 8
+) (
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     prs_act_accept,
+    input  wire                     prs_seq_act_slot,
+    input  wire [              3:0] prs_act_accept_batch,
+    input  wire [             14:0] prs_act_accept_k,
+    input  wire                     prs_act_chunk_valid,
+    output wire                     prs_act_chunk_ready,
+    input  wire [8*CHUNK_BYTES-1:0] prs_act_chunk_data,
+    output wire                     prs_act_wr_req,
+    output wire [             10:0] prs_act_wr_word,
+    output wire [            255:0] prs_act_wr_data,
+    input  wire                     prs_act_wr_grant,
+    output wire [             15:0] prs_act_wr_ptr,
+    output wire [              5:0] prs_act_wr_bytes,
+    output reg  [          2*4-1:0] prs_act_tokens,
+    input  wire                     prs_seq_flush
 );
 
   localparam integer WORD_BYTES = 32;
   localparam integer WORD_W = 8 * WORD_BYTES;
   localparam integer JOB_W = 1 + 4 + 15;
   localparam integer TOKEN_W = 3;
-  localparam integer BEAT_W = 10;
+  localparam integer CHUNK_W = 8 * CHUNK_BYTES;
+  localparam integer CHUNK_SHIFT = (CHUNK_BYTES == 32) ? 5 : 3;
+  localparam integer BEAT_W = 15 - CHUNK_SHIFT;  // chunk of a token
   localparam integer COUNT_W = 4;
+  localparam [5:0] FULL_BYTES = CHUNK_BYTES[5:0];
 
   integer             byte_index;
 
@@ -57,8 +62,8 @@ module prs_act_pack (
   wire job_slot = job_data[JOB_W-1];
   wire [3:0] job_batch = job_data[15+:4];
   wire [14:0] job_k_minus_1 = job_data[14:0];
-  wire [BEAT_W-1:0] last_beat = job_k_minus_1[14:5];
-  wire [5:0] last_bytes = {1'b0, job_k_minus_1[4:0]} + 6'd1;
+  wire [BEAT_W-1:0] last_beat = job_k_minus_1[14:CHUNK_SHIFT];
+  wire [5:0] last_bytes = {{(6 - CHUNK_SHIFT) {1'b0}}, job_k_minus_1[CHUNK_SHIFT-1:0]} + 6'd1;
 
   // WRITER STATE
   reg [15:0] wr_ptr;  // next byte of the ring
@@ -70,15 +75,19 @@ module prs_act_pack (
 
   wire [4:0] offset = wr_ptr[4:0];
   wire token_end = (beat == last_beat);
-  wire [5:0] chunk_bytes = token_end ? last_bytes : 6'd32;
+  wire [5:0] chunk_bytes = token_end ? last_bytes : FULL_BYTES;
   wire [6:0] fill_end = {2'b00, offset} + {1'b0, chunk_bytes};
   wire word_full = fill_end[5] || fill_end[6];
   wire job_end = token_end && ({1'b0, token} == job_batch - 1'b1);
 
   // ROTATE AND MERGE
-  wire [8:0] shift_left = {1'b0, offset, 3'b000};
-  wire [  WORD_W-1:0] rotated = (prs_act_chunk_data << shift_left) |
-                                (prs_act_chunk_data >> (9'd256 - shift_left));
+  // The chunk is turned by the offset modulo its size and repeated across the
+  // word, so byte b holds chunk byte (b - offset) mod CHUNK_BYTES, both in this
+  // word and in the spill to the next.
+  wire [CHUNK_SHIFT+3:0] spin = {1'b0, offset[CHUNK_SHIFT-1:0], 3'b000};
+  wire [CHUNK_W-1:0] spun = (prs_act_chunk_data << spin) |
+                            (prs_act_chunk_data >> (CHUNK_W[CHUNK_SHIFT+3:0] - spin));
+  wire [WORD_W-1:0] rotated = {(WORD_BYTES / CHUNK_BYTES) {spun}};
   reg [WORD_W-1:0] merged_full;
   reg [WORD_W-1:0] merged_part;
 

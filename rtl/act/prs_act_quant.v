@@ -1,4 +1,4 @@
-// Quantization of one activation beat per cycle to 32 INT8 values.
+// Quantization of a group of activation values per cycle to INT8.
 module prs_act_quant (
     clk,
     rst_n,
@@ -19,14 +19,16 @@ module prs_act_quant (
     prs_seq_flush
 );
 
+  parameter integer VALUES = 32;  // 32 or 8
+
   /* verilator lint_off UNUSEDPARAM */  // shared constants, few used here
   `undef PRS_DEFS_VH
   `include "prs_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer LANES_PER_BEAT = 32;
   localparam integer VALUE_W = 16;
   localparam integer TOKEN_W = 3;
+  localparam integer META_W = TOKEN_W + 3;
   localparam integer SLOT_TOKENS = 2 * PRS_MAX_BATCH;
   localparam integer SIG_W = 24;  // significand of inv
   localparam integer PART_W = SIG_W + 4;  // four bits of x times inv
@@ -34,6 +36,8 @@ module prs_act_quant (
   localparam integer SHIFT_W = 4;
   localparam integer Q_W = 8;
   localparam integer TSUM_W = 24;
+  localparam integer FOURS = VALUES / 4;
+  localparam integer SIXTEENS = (FOURS + 3) / 4;
   localparam integer FOUR_W = 10;  // sum of four q
   localparam integer SIXTEEN_W = 12;  // sum of sixteen q
   localparam [SHIFT_W-1:0] SHIFT_ZERO = 4'd9;  // product below one half
@@ -42,15 +46,15 @@ module prs_act_quant (
   input wire clk;
   input wire rst_n;
   input wire prs_act_quant_valid_s3;
-  input wire [PRS_BEAT_W-1:0] prs_act_data_s3;
-  input wire [LANES_PER_BEAT-1:0] prs_act_mask_s3;
+  input wire [VALUES*VALUE_W-1:0] prs_act_data_s3;
+  input wire [VALUES-1:0] prs_act_mask_s3;
   input wire prs_act_slot_s3;
   input wire [TOKEN_W-1:0] prs_act_token_s3;
   input wire prs_act_first_s3;
   input wire prs_act_tlast_s3;
   input wire [SLOT_TOKENS*VALUE_W-1:0] prs_act_absmax;
   output reg prs_act_q_valid_s10;
-  output reg [LANES_PER_BEAT*Q_W-1:0] prs_act_q_s10;
+  output reg [VALUES*Q_W-1:0] prs_act_q_s10;
   output reg [SLOT_TOKENS*TSUM_W-1:0] prs_act_tsum;
   output reg [SLOT_TOKENS-1:0] prs_act_tsum_done;
   input wire prs_act_accept;
@@ -60,13 +64,10 @@ module prs_act_quant (
   integer lane;
 
   // PIPELINE CONTROL
-  // Valid, first and last marks and the token move together through every
-  // stage. The datapath registers load only with a valid beat.
+  // Valid moves through every stage. Each stage's registers sit on their own
+  // gated clock that runs only for a valid group, so they need no enable mux.
   reg [9:4] valid;
-  reg [12:4] first;
-  reg [12:4] tlast;
-  reg [12:4] slot;
-  reg [TOKEN_W-1:0] token[4:12];
+  wire [10:4] gclk;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -78,59 +79,70 @@ module prs_act_quant (
     end
   end
 
-  // STAGE 4: BEAT
-  reg [PRS_BEAT_W-1:0] prs_act_data_s4;
-  reg [LANES_PER_BEAT-1:0] prs_act_mask_s4;
+  prs_clk_gate u_gate_s4 (
+      .clk (clk),
+      .en  (prs_act_quant_valid_s3),
+      .gclk(gclk[4])
+  );
 
-  always @(posedge clk) begin
-    if (prs_act_quant_valid_s3) begin
-      prs_act_data_s4 <= prs_act_data_s3;
-      prs_act_mask_s4 <= prs_act_mask_s3;
-      first[4]        <= prs_act_first_s3;
-      tlast[4]        <= prs_act_tlast_s3;
-      slot[4]         <= prs_act_slot_s3;
-      token[4]        <= prs_act_token_s3;
+  genvar stage;
+  generate
+    for (stage = 5; stage <= 10; stage = stage + 1) begin : g_gate
+      prs_clk_gate u_gate (
+          .clk (clk),
+          .en  (valid[stage-1]),
+          .gclk(gclk[stage])
+      );
     end
+  endgenerate
+
+  // STAGE 4: GROUP
+  reg [VALUES*VALUE_W-1:0] prs_act_data_s4;
+  reg [VALUES-1:0] prs_act_mask_s4;
+  reg [META_W-1:0] prs_act_meta_s4;  // first, tlast, slot, token
+
+  always @(posedge gclk[4]) begin
+    prs_act_data_s4 <= prs_act_data_s3;
+    prs_act_mask_s4 <= prs_act_mask_s3;
+    prs_act_meta_s4 <= {prs_act_first_s3, prs_act_tlast_s3, prs_act_slot_s3, prs_act_token_s3};
   end
 
   // STAGE 5: TOKEN ABSMAX
   // The first-pass store of this token lands at the end of the cycle before a
   // second-pass beat can reach stage 4, so no bypass is needed.
-  reg [PRS_BEAT_W-1:0] prs_act_data_s5;
-  reg [LANES_PER_BEAT-1:0] prs_act_mask_s5;
+  reg [VALUES*VALUE_W-1:0] prs_act_data_s5;
+  reg [VALUES-1:0] prs_act_mask_s5;
+  reg [META_W-1:0] prs_act_meta_s5;
   reg [7:0] prs_act_amax_exp_s5;
   reg [6:0] prs_act_amax_mant_s5;
 
-  wire [VALUE_W-2:0] amax_s4 = prs_act_absmax[{slot[4], token[4]}*VALUE_W+:VALUE_W-1];
+  wire [VALUE_W-2:0] amax_s4 = prs_act_absmax[prs_act_meta_s4[TOKEN_W:0]*VALUE_W+:VALUE_W-1];
 
-  always @(posedge clk) begin
-    if (valid[4]) begin
-      prs_act_data_s5      <= prs_act_data_s4;
-      prs_act_mask_s5      <= prs_act_mask_s4;
-      prs_act_amax_exp_s5  <= amax_s4[14:7];
-      prs_act_amax_mant_s5 <= amax_s4[6:0];
-      first[5]             <= first[4];
-      tlast[5]             <= tlast[4];
-      slot[5]              <= slot[4];
-      token[5]             <= token[4];
-    end
+  always @(posedge gclk[5]) begin
+    prs_act_data_s5      <= prs_act_data_s4;
+    prs_act_mask_s5      <= prs_act_mask_s4;
+    prs_act_meta_s5      <= prs_act_meta_s4;
+    prs_act_amax_exp_s5  <= amax_s4[14:7];
+    prs_act_amax_mant_s5 <= amax_s4[6:0];
   end
 
   // STAGE 6: INV AND SHIFTS
   // With x = Mx 2^(ex-134) and inv = S 2^(110-ea-f), the product is
   // Mx S 2^-(24+d) with d = ea - ex + f, where f marks mantissa 127.
   reg [SIG_W-1:0] prs_act_inv_s6;
-  reg [LANES_PER_BEAT*8-1:0] prs_act_sig_s6;
-  reg [LANES_PER_BEAT*SHIFT_W-1:0] prs_act_shift_s6;
-  reg [LANES_PER_BEAT-1:0] prs_act_sat_s6;
-  reg [LANES_PER_BEAT-1:0] prs_act_sign_s6;
+  reg [VALUES*8-1:0] prs_act_sig_s6;
+  reg [VALUES*SHIFT_W-1:0] prs_act_shift_s6;
+  reg [VALUES-1:0] prs_act_sat_s6;
+  reg [VALUES-1:0] prs_act_sign_s6;
+  reg [META_W-1:0] prs_act_meta_s6;
 
   wire [SIG_W-1:0] inv_sig_s5;
   wire binade_s5 = (prs_act_amax_mant_s5 == 7'h7f);
 
-  reg [LANES_PER_BEAT*8-1:0] sig_s5;
-  reg [LANES_PER_BEAT*SHIFT_W-1:0] shift_s5;
-  reg [LANES_PER_BEAT-1:0] sat_s5;
+  reg [VALUES*8-1:0] sig_s5;
+  reg [VALUES*SHIFT_W-1:0] shift_s5;
+  reg [VALUES-1:0] sat_s5;
+  reg [VALUES-1:0] sign_s5;
   reg [9:0] distance_s5;
 
   prs_act_inv_rom u_inv_rom (
@@ -139,7 +151,7 @@ module prs_act_quant (
   );
 
   always @(*) begin
-    for (lane = 0; lane < LANES_PER_BEAT; lane = lane + 1) begin
+    for (lane = 0; lane < VALUES; lane = lane + 1) begin
       distance_s5 = {2'b00, prs_act_amax_exp_s5} - {2'b00, prs_act_data_s5[lane*VALUE_W+7+:8]} +
                     {9'd0, binade_s5};
       if (!prs_act_mask_s5[lane] || (prs_act_data_s5[lane*VALUE_W+7+:8] == 8'd0)) begin
@@ -156,88 +168,75 @@ module prs_act_quant (
       end else begin
         shift_s5[lane*SHIFT_W+:SHIFT_W] = distance_s5[SHIFT_W-1:0];
       end
+      sign_s5[lane] = prs_act_data_s5[lane*VALUE_W+15];
     end
   end
 
-  always @(posedge clk) begin
-    if (valid[5]) begin
-      prs_act_inv_s6   <= inv_sig_s5;
-      prs_act_sig_s6   <= sig_s5;
-      prs_act_shift_s6 <= shift_s5;
-      prs_act_sat_s6   <= sat_s5;
-      for (lane = 0; lane < LANES_PER_BEAT; lane = lane + 1) begin
-        prs_act_sign_s6[lane] <= prs_act_data_s5[lane*VALUE_W+15];
-      end
-      first[6] <= first[5];
-      tlast[6] <= tlast[5];
-      slot[6]  <= slot[5];
-      token[6] <= token[5];
-    end
+  always @(posedge gclk[6]) begin
+    prs_act_inv_s6   <= inv_sig_s5;
+    prs_act_sig_s6   <= sig_s5;
+    prs_act_shift_s6 <= shift_s5;
+    prs_act_sat_s6   <= sat_s5;
+    prs_act_sign_s6  <= sign_s5;
+    prs_act_meta_s6  <= prs_act_meta_s5;
   end
 
   // STAGE 7: PARTIAL PRODUCTS
-  reg [LANES_PER_BEAT*PART_W-1:0] prs_act_part_low_s7;
-  reg [LANES_PER_BEAT*PART_W-1:0] prs_act_part_high_s7;
-  reg [LANES_PER_BEAT*SHIFT_W-1:0] prs_act_shift_s7;
-  reg [LANES_PER_BEAT-1:0] prs_act_sat_s7;
-  reg [LANES_PER_BEAT-1:0] prs_act_sign_s7;
+  reg [VALUES*PART_W-1:0] prs_act_part_low_s7;
+  reg [VALUES*PART_W-1:0] prs_act_part_high_s7;
+  reg [VALUES*SHIFT_W-1:0] prs_act_shift_s7;
+  reg [VALUES-1:0] prs_act_sat_s7;
+  reg [VALUES-1:0] prs_act_sign_s7;
+  reg [META_W-1:0] prs_act_meta_s7;
 
-  always @(posedge clk) begin
-    if (valid[6]) begin
-      for (lane = 0; lane < LANES_PER_BEAT; lane = lane + 1) begin
-        prs_act_part_low_s7[lane*PART_W+:PART_W] <=
-            {{SIG_W{1'b0}}, prs_act_sig_s6[lane*8+:4]} * {4'd0, prs_act_inv_s6};
-        prs_act_part_high_s7[lane*PART_W+:PART_W] <=
-            {{SIG_W{1'b0}}, prs_act_sig_s6[lane*8+4+:4]} * {4'd0, prs_act_inv_s6};
-      end
-      prs_act_shift_s7 <= prs_act_shift_s6;
-      prs_act_sat_s7   <= prs_act_sat_s6;
-      prs_act_sign_s7  <= prs_act_sign_s6;
-      first[7]         <= first[6];
-      tlast[7]         <= tlast[6];
-      slot[7]          <= slot[6];
-      token[7]         <= token[6];
+  always @(posedge gclk[7]) begin
+    for (lane = 0; lane < VALUES; lane = lane + 1) begin
+      prs_act_part_low_s7[lane*PART_W+:PART_W] <=
+          {{SIG_W{1'b0}}, prs_act_sig_s6[lane*8+:4]} * {4'd0, prs_act_inv_s6};
+      prs_act_part_high_s7[lane*PART_W+:PART_W] <=
+          {{SIG_W{1'b0}}, prs_act_sig_s6[lane*8+4+:4]} * {4'd0, prs_act_inv_s6};
     end
+    prs_act_shift_s7 <= prs_act_shift_s6;
+    prs_act_sat_s7   <= prs_act_sat_s6;
+    prs_act_sign_s7  <= prs_act_sign_s6;
+    prs_act_meta_s7  <= prs_act_meta_s6;
   end
 
   // STAGE 8: PRODUCT
-  reg [LANES_PER_BEAT*PROD_W-1:0] prs_act_prod_s8;
-  reg [LANES_PER_BEAT*SHIFT_W-1:0] prs_act_shift_s8;
-  reg [LANES_PER_BEAT-1:0] prs_act_sat_s8;
-  reg [LANES_PER_BEAT-1:0] prs_act_sign_s8;
+  reg [VALUES*PROD_W-1:0] prs_act_prod_s8;
+  reg [VALUES*SHIFT_W-1:0] prs_act_shift_s8;
+  reg [VALUES-1:0] prs_act_sat_s8;
+  reg [VALUES-1:0] prs_act_sign_s8;
+  reg [META_W-1:0] prs_act_meta_s8;
 
-  always @(posedge clk) begin
-    if (valid[7]) begin
-      for (lane = 0; lane < LANES_PER_BEAT; lane = lane + 1) begin
-        prs_act_prod_s8[lane*PROD_W+:PROD_W] <=
-            {4'd0, prs_act_part_low_s7[lane*PART_W+:PART_W]} +
-            {prs_act_part_high_s7[lane*PART_W+:PART_W], 4'd0};
-      end
-      prs_act_shift_s8 <= prs_act_shift_s7;
-      prs_act_sat_s8   <= prs_act_sat_s7;
-      prs_act_sign_s8  <= prs_act_sign_s7;
-      first[8]         <= first[7];
-      tlast[8]         <= tlast[7];
-      slot[8]          <= slot[7];
-      token[8]         <= token[7];
+  always @(posedge gclk[8]) begin
+    for (lane = 0; lane < VALUES; lane = lane + 1) begin
+      prs_act_prod_s8[lane*PROD_W+:PROD_W] <=
+          {4'd0, prs_act_part_low_s7[lane*PART_W+:PART_W]} +
+          {prs_act_part_high_s7[lane*PART_W+:PART_W], 4'd0};
     end
+    prs_act_shift_s8 <= prs_act_shift_s7;
+    prs_act_sat_s8   <= prs_act_sat_s7;
+    prs_act_sign_s8  <= prs_act_sign_s7;
+    prs_act_meta_s8  <= prs_act_meta_s7;
   end
 
   // STAGE 9: ROUND HALF EVEN
   // The integer part sits above bit 24 + shift. A shift of nine leaves
   // nothing at or above one half, so two guard zeros are placed on top.
-  reg [LANES_PER_BEAT*Q_W-1:0] prs_act_int_s9;
-  reg [LANES_PER_BEAT-1:0] prs_act_up_s9;
-  reg [LANES_PER_BEAT-1:0] prs_act_sat_s9;
-  reg [LANES_PER_BEAT-1:0] prs_act_sign_s9;
+  reg [VALUES*Q_W-1:0] prs_act_int_s9;
+  reg [VALUES-1:0] prs_act_up_s9;
+  reg [VALUES-1:0] prs_act_sat_s9;
+  reg [VALUES-1:0] prs_act_sign_s9;
+  reg [META_W-1:0] prs_act_meta_s9;
 
   reg [PROD_W+1:0] shifted_s8;
   reg [PROD_W+1:0] below_half_s8;
-  reg [LANES_PER_BEAT*Q_W-1:0] int_s8;
-  reg [LANES_PER_BEAT-1:0] up_s8;
+  reg [VALUES*Q_W-1:0] int_s8;
+  reg [VALUES-1:0] up_s8;
 
   always @(*) begin
-    for (lane = 0; lane < LANES_PER_BEAT; lane = lane + 1) begin
+    for (lane = 0; lane < VALUES; lane = lane + 1) begin
       shifted_s8 = {2'b00, prs_act_prod_s8[lane*PROD_W+:PROD_W]} >>
           prs_act_shift_s8[lane*SHIFT_W+:SHIFT_W];
       below_half_s8 = ({{(PROD_W - SIG_W + 2) {1'b0}}, 1'b1, {(SIG_W - 1) {1'b0}}} <<
@@ -249,26 +248,22 @@ module prs_act_quant (
     end
   end
 
-  always @(posedge clk) begin
-    if (valid[8]) begin
-      prs_act_int_s9  <= int_s8;
-      prs_act_up_s9   <= up_s8;
-      prs_act_sat_s9  <= prs_act_sat_s8;
-      prs_act_sign_s9 <= prs_act_sign_s8;
-      first[9]        <= first[8];
-      tlast[9]        <= tlast[8];
-      slot[9]         <= slot[8];
-      token[9]        <= token[8];
-    end
+  always @(posedge gclk[9]) begin
+    prs_act_int_s9  <= int_s8;
+    prs_act_up_s9   <= up_s8;
+    prs_act_sat_s9  <= prs_act_sat_s8;
+    prs_act_sign_s9 <= prs_act_sign_s8;
+    prs_act_meta_s9 <= prs_act_meta_s8;
   end
 
   // STAGE 10: CLAMP AND SIGN
   reg [Q_W:0] magnitude_s9;
   reg [Q_W-1:0] clamped_s9;
-  reg [LANES_PER_BEAT*Q_W-1:0] q_s9;
+  reg [VALUES*Q_W-1:0] q_s9;
+  reg [META_W-1:0] prs_act_meta_s10;
 
   always @(*) begin
-    for (lane = 0; lane < LANES_PER_BEAT; lane = lane + 1) begin
+    for (lane = 0; lane < VALUES; lane = lane + 1) begin
       magnitude_s9 = {1'b0, prs_act_int_s9[lane*Q_W+:Q_W]} + {{Q_W{1'b0}}, prs_act_up_s9[lane]};
       if (prs_act_sat_s9[lane] || (magnitude_s9 > {1'b0, Q_MAX})) begin
         clamped_s9 = Q_MAX;
@@ -289,34 +284,34 @@ module prs_act_quant (
     end
   end
 
-  always @(posedge clk) begin
-    if (valid[9]) begin
-      prs_act_q_s10 <= q_s9;
-      first[10]     <= first[9];
-      tlast[10]     <= tlast[9];
-      slot[10]      <= slot[9];
-      token[10]     <= token[9];
-    end
+  always @(posedge gclk[10]) begin
+    prs_act_q_s10    <= q_s9;
+    prs_act_meta_s10 <= prs_act_meta_s9;
   end
 
   // TOKEN SUM
-  // Sums of four q, then of four such sums, then the last add and the
+  // Sums of four q, then of up to four such sums, then the last add and the
   // running sum, each as a balanced tree. The sum lands two cycles after the
-  // q beat, ahead of the three-cycle minimum through the q buffer, so a
-  // token's sum is ready when its count rises.
+  // q group, ahead of the three-cycle minimum through the buffers behind, so
+  // a token's sum is ready when its count rises.
   reg [1:0] sum_valid;
-  reg [8*FOUR_W-1:0] prs_act_four_s11;
-  reg [2*SIXTEEN_W-1:0] prs_act_sixteen_s12;
+  reg [FOURS*FOUR_W-1:0] prs_act_four_s11;
+  reg [SIXTEENS*SIXTEEN_W-1:0] prs_act_sixteen_s12;
+  reg [META_W-1:0] prs_act_meta_s11;
+  reg [META_W-1:0] prs_act_meta_s12;
   reg [TSUM_W-1:0] token_sum;
-  reg [8*FOUR_W-1:0] four_s10;
-  reg [2*SIXTEEN_W-1:0] sixteen_s11;
+  reg [FOURS*FOUR_W-1:0] four_s10;
+  reg [SIXTEENS*SIXTEEN_W-1:0] sixteen_s11;
+  reg [SIXTEEN_W:0] beat_sum_s12;
   reg [FOUR_W*4-1:0] wide_q;
   reg [SIXTEEN_W*4-1:0] wide_four;
+  wire gclk_s11;
+  wire gclk_s12;
   integer part;
   integer item;
 
   always @(*) begin
-    for (part = 0; part < 8; part = part + 1) begin
+    for (part = 0; part < FOURS; part = part + 1) begin
       for (item = 0; item < 4; item = item + 1) begin
         wide_q[item*FOUR_W+:FOUR_W] = {
           {(FOUR_W - Q_W) {prs_act_q_s10[(part*4+item)*Q_W+Q_W-1]}},
@@ -326,26 +321,35 @@ module prs_act_quant (
       four_s10[part*FOUR_W+:FOUR_W] = (wide_q[0+:FOUR_W] + wide_q[FOUR_W+:FOUR_W]) +
                                       (wide_q[2*FOUR_W+:FOUR_W] + wide_q[3*FOUR_W+:FOUR_W]);
     end
-    for (part = 0; part < 2; part = part + 1) begin
+    for (part = 0; part < SIXTEENS; part = part + 1) begin
       for (item = 0; item < 4; item = item + 1) begin
-        wide_four[item*SIXTEEN_W+:SIXTEEN_W] = {
-          {(SIXTEEN_W - FOUR_W) {prs_act_four_s11[(part*4+item)*FOUR_W+FOUR_W-1]}},
-          prs_act_four_s11[(part*4+item)*FOUR_W+:FOUR_W]
-        };
+        if (part * 4 + item < FOURS) begin
+          wide_four[item*SIXTEEN_W+:SIXTEEN_W] = {
+            {(SIXTEEN_W - FOUR_W) {prs_act_four_s11[(part*4+item)*FOUR_W+FOUR_W-1]}},
+            prs_act_four_s11[(part*4+item)*FOUR_W+:FOUR_W]
+          };
+        end else begin
+          wide_four[item*SIXTEEN_W+:SIXTEEN_W] = {SIXTEEN_W{1'b0}};
+        end
       end
       sixteen_s11[part*SIXTEEN_W+:SIXTEEN_W] =
           (wide_four[0+:SIXTEEN_W] + wide_four[SIXTEEN_W+:SIXTEEN_W]) +
           (wide_four[2*SIXTEEN_W+:SIXTEEN_W] + wide_four[3*SIXTEEN_W+:SIXTEEN_W]);
     end
+    beat_sum_s12 = {(SIXTEEN_W + 1) {1'b0}};
+    for (part = 0; part < SIXTEENS; part = part + 1) begin
+      beat_sum_s12 = beat_sum_s12 + {
+        prs_act_sixteen_s12[part*SIXTEEN_W+SIXTEEN_W-1],
+        prs_act_sixteen_s12[part*SIXTEEN_W+:SIXTEEN_W]
+      };
+    end
   end
 
-  wire [SIXTEEN_W:0] beat_sum_s12 = {
-    prs_act_sixteen_s12[SIXTEEN_W-1], prs_act_sixteen_s12[0+:SIXTEEN_W]
-  } + {
-    prs_act_sixteen_s12[2*SIXTEEN_W-1], prs_act_sixteen_s12[SIXTEEN_W+:SIXTEEN_W]
-  };
-  wire [TSUM_W-1:0] token_sum_s12 = (first[12] ? {TSUM_W{1'b0}} : token_sum) +
+  wire [TSUM_W-1:0] token_sum_s12 = (prs_act_meta_s12[META_W-1] ? {TSUM_W{1'b0}} : token_sum) +
       {{(TSUM_W - SIXTEEN_W - 1) {beat_sum_s12[SIXTEEN_W]}}, beat_sum_s12};
+  wire tlast_s12 = prs_act_meta_s12[META_W-2];
+  wire [TOKEN_W:0] index_s12 = prs_act_meta_s12[TOKEN_W:0];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sum_valid <= 2'd0;
@@ -356,21 +360,29 @@ module prs_act_quant (
     end
   end
 
+  prs_clk_gate u_gate_s11 (
+      .clk (clk),
+      .en  (prs_act_q_valid_s10),
+      .gclk(gclk_s11)
+  );
+
+  prs_clk_gate u_gate_s12 (
+      .clk (clk),
+      .en  (sum_valid[0]),
+      .gclk(gclk_s12)
+  );
+
+  always @(posedge gclk_s11) begin
+    prs_act_four_s11 <= four_s10;
+    prs_act_meta_s11 <= prs_act_meta_s10;
+  end
+
+  always @(posedge gclk_s12) begin
+    prs_act_sixteen_s12 <= sixteen_s11;
+    prs_act_meta_s12    <= prs_act_meta_s11;
+  end
+
   always @(posedge clk) begin
-    if (prs_act_q_valid_s10) begin
-      prs_act_four_s11 <= four_s10;
-      first[11]        <= first[10];
-      tlast[11]        <= tlast[10];
-      slot[11]         <= slot[10];
-      token[11]        <= token[10];
-    end
-    if (sum_valid[0]) begin
-      prs_act_sixteen_s12 <= sixteen_s11;
-      first[12]           <= first[11];
-      tlast[12]           <= tlast[11];
-      slot[12]            <= slot[11];
-      token[12]           <= token[11];
-    end
     if (sum_valid[1]) begin
       token_sum <= token_sum_s12;
     end
@@ -386,9 +398,9 @@ module prs_act_quant (
       if (prs_act_accept) begin
         prs_act_tsum_done[prs_seq_act_slot*PRS_MAX_BATCH+:PRS_MAX_BATCH] <= {PRS_MAX_BATCH{1'b0}};
       end
-      if (sum_valid[1] && tlast[12]) begin
-        prs_act_tsum[{slot[12], token[12]}*TSUM_W+:TSUM_W] <= token_sum_s12;
-        prs_act_tsum_done[{slot[12], token[12]}] <= 1'b1;
+      if (sum_valid[1] && tlast_s12) begin
+        prs_act_tsum[index_s12*TSUM_W+:TSUM_W] <= token_sum_s12;
+        prs_act_tsum_done[index_s12] <= 1'b1;
       end
     end
   end

@@ -67,25 +67,32 @@ module prs_act_spad (
   endgenerate
 
   // ALIGN
-  reg read_s1;
+  // Byte p of the window's merged word comes from the addressed word when p
+  // is at or past the offset and from the word after it otherwise. Turning
+  // the merged word down by the offset then gives the 32 bytes from the
+  // address, with one bank select per byte instead of two whole-word selects.
   reg [2:0] low_bank_s1;
   reg [4:0] offset_s1;
+  reg [2:0] byte_bank_s1;
+  reg [WORD_W-1:0] merged_s1;
+  integer byte_index;
 
-  wire [2:0] high_bank_s1 = low_bank_s1 + 1'b1;
-  wire [511:0] pair_s1 = {
-    bank_rdata[high_bank_s1*WORD_W+:WORD_W], bank_rdata[low_bank_s1*WORD_W+:WORD_W]
-  };
-  /* verilator lint_off UNUSEDSIGNAL */  // the upper half is the discarded end of the window
-  wire [511:0] aligned_s1 = pair_s1 >> {offset_s1, 3'b000};
+  always @(*) begin
+    for (byte_index = 0; byte_index < WORD_W / 8; byte_index = byte_index + 1) begin
+      byte_bank_s1 = (byte_index >= offset_s1) ? low_bank_s1 : low_bank_s1 + 1'b1;
+      merged_s1[byte_index*8+:8] = bank_rdata[byte_bank_s1*WORD_W+byte_index*8+:8];
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */  // only the low word of the turned pair is used
+  wire [2*WORD_W-1:0] aligned_s1 = {merged_s1, merged_s1} >> {offset_s1, 3'b000};
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_s1     <= 1'b0;
       low_bank_s1 <= 3'd0;
       offset_s1   <= 5'd0;
     end else begin
-      read_s1 <= prs_tbl_sp_rd_valid;
       if (prs_tbl_sp_rd_valid) begin
         low_bank_s1 <= low_bank;
         offset_s1   <= prs_tbl_sp_rd_addr[4:0];
@@ -93,10 +100,10 @@ module prs_act_spad (
     end
   end
 
+  // The table builder takes the data exactly two cycles after its read, so
+  // the register loads every cycle and needs no enable.
   always @(posedge clk) begin
-    if (read_s1) begin
-      prs_act_sp_rd_data <= aligned_s1[WORD_W-1:0];
-    end
+    prs_act_sp_rd_data <= aligned_s1[WORD_W-1:0];
   end
 
 endmodule

@@ -4,7 +4,10 @@ SIM ?= verilator
 TOPLEVEL_LANG = verilog
 COCOTB_TOPLEVEL = prs_act
 COCOTB_TEST_MODULES = test_act
-SIM_BUILD = $(REPO)/build/act/sim_build
+LANES ?= 96
+SIM_BUILD = $(REPO)/build/act/sim_build$(if $(filter-out 96,$(LANES)),_l$(LANES))
+COCOTB_RESULTS_FILE = $(REPO)/build/act/results$(if $(filter-out 96,$(LANES)),_l$(LANES)).xml
+export LANES
 export COCOTB_RANDOM_SEED ?= 20250101
 
 SOURCE_LISTS = rtl/common/files.f rtl/act/files.f dv/checkers/common.f dv/checkers/act.f
@@ -13,7 +16,7 @@ VERILOG_SOURCES = $(addprefix $(REPO)/,$(shell cd $(REPO) && cat $(SOURCE_LISTS)
 COMPILE_ARGS += -I$(REPO)/rtl/include --assert --x-assign unique --x-initial unique
 # make lint runs Verilator -Wall on these files, so the simulation build leaves
 # lint and style warnings to it.
-COMPILE_ARGS += -Wno-lint -Wno-style -GBUILD_R=1
+COMPILE_ARGS += -Wno-lint -Wno-style -GBUILD_R=1 -GLANES=$(LANES)
 BUILD_ARGS += $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(shell nproc))
 COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+7
 

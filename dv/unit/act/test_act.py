@@ -1,3 +1,4 @@
+import os
 import random
 from collections import deque
 
@@ -13,6 +14,7 @@ JI_K = 21
 JI_X_ADDR = 117
 JI_X_STRIDE = 157
 SPAD_BYTES = 65536
+LANES = int(os.environ.get("LANES", "96"))
 RESP_SLVERR = 2
 
 
@@ -526,7 +528,12 @@ async def test_backpressure(dut):
 
 @cocotb.test()
 async def test_throughput(dut):
-    """One beat per cycle through both passes at a fixed 100-cycle read latency."""
+    """Both passes at a fixed 100-cycle read latency, one beat per cycle with 96 lanes.
+
+    With 24 lanes eight values are quantized per cycle, so the quantize pass
+    takes four cycles a beat. Buffer writes of arriving beats then take the
+    reads the quantizer needs, so a quarter of margin is allowed on top.
+    """
     env = await start(dut, 10, latency=(100, 100), read_rate=1.0, noise_rate=0.0)
     rng = random.Random(10)
     jobs = [Job([random_token(rng, 32768) for _ in range(2)], address(rng))]
@@ -534,7 +541,11 @@ async def test_throughput(dut):
     span = env.r_last - env.r_first + 1
     dut._log.info(f"{env.r_beats} R beats in {span} cycles")
     assert env.r_beats == 2 * 2 * 1024
-    assert span <= env.r_beats + 16, f"R channel idle for {span - env.r_beats} cycles"
+    if LANES == 96:
+        assert span <= env.r_beats + 16, f"R channel idle for {span - env.r_beats} cycles"
+    else:
+        bound = 1024 + 5 * 2 * 1024 + 200
+        assert span <= bound, f"{span} cycles for both passes, bound {bound}"
 
 
 @cocotb.test()
