@@ -90,8 +90,8 @@ test-unit: $(UNIT_TARGETS)
 $(UNIT_TARGETS): unit-%:
 	+@echo "test: dv/unit/$*" && $(MAKE) --no-print-directory -C dv/unit/$*
 
-# The array's testbench also runs its build R and 24-lane models
-UNIT_VARIANTS := unit-lut-r1 unit-lut-l24 unit-lut-r1-l24
+# Testbenches that also run their build R or 24-lane models
+UNIT_VARIANTS := unit-lut-r1 unit-lut-l24 unit-lut-r1-l24 unit-act-l24 unit-dq-l24
 .PHONY: $(UNIT_VARIANTS)
 test-unit: $(UNIT_VARIANTS)
 unit-lut-r1:
@@ -100,6 +100,10 @@ unit-lut-l24:
 	+@echo "test: dv/unit/lut LANES=24" && $(MAKE) --no-print-directory -C dv/unit/lut LANES=24
 unit-lut-r1-l24:
 	+@echo "test: dv/unit/lut BUILD_R=1 LANES=24" && $(MAKE) --no-print-directory -C dv/unit/lut BUILD_R=1 LANES=24
+unit-act-l24:
+	+@echo "test: dv/unit/act LANES=24" && $(MAKE) --no-print-directory -C dv/unit/act LANES=24
+unit-dq-l24:
+	+@echo "test: dv/unit/dq LANES=24" && $(MAKE) --no-print-directory -C dv/unit/dq LANES=24
 
 # Top-level suites. Each model is built once in build/tb/r<build>_l<lanes>,
 # then its tests run in parallel.
