@@ -496,9 +496,10 @@ order they started, and every word of the pair store is still written whole.
 - The end operation of a pass waits until no span is out. A returning span
   therefore takes the fields it shares with its pass from the issue register,
   which holds an operation of the same pass.
-- The end operation leaves the issue register before the last spans of the
-  pass have read their scales, so the scale writer keeps off that tile's half
-  of the store while spans are out.
+- The unit moves on to the next tile when the end operation enters the issue
+  register, which is before the last spans of the pass have read their
+  scales. The scale writer therefore keeps off that tile's half of the store
+  while spans are out.
 - An empty position of a bundle adds +0, which leaves (s, e) unchanged
   because neither is ever -0.
 
