@@ -1,1 +1,2 @@
 dv/checkers/prs_cor_chk.sv
+dv/checkers/prs_cor_bound_chk.sv

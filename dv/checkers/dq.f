@@ -1,1 +1,2 @@
 dv/checkers/prs_dq_chk.sv
+dv/checkers/prs_dq_bound_chk.sv
