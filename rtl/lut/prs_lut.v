@@ -139,7 +139,7 @@ module prs_lut #(
   wire                  prs_lut_rd_half_s1;
   wire [     ROW_W-1:0] prs_lut_rd_row_s1;
   wire [           1:0] prs_lut_quarter_s2;
-  wire                  prs_lut_bank_s3;
+  wire                  prs_lut_load;
   wire                  prs_lut_valid_s5;
   wire                  prs_lut_emit_s5;
   wire                  prs_lut_end_s5;
@@ -189,7 +189,7 @@ module prs_lut #(
       .prs_lut_quarter_s2  (prs_lut_quarter_s2),
       .prs_tbl_tdone       (prs_tbl_tdone),
       .prs_lut_trel        (prs_lut_trel),
-      .prs_lut_bank_s3     (prs_lut_bank_s3),
+      .prs_lut_load        (prs_lut_load),
       .prs_dq_credit       (prs_dq_credit),
       .prs_lut_cv_ok       (prs_lut_cv_ok),
       .prs_lut_cv_take     (prs_lut_cv_take),
@@ -269,7 +269,13 @@ module prs_lut #(
   endgenerate
 
   // TABLES
+  // Tables are loaded for reading in the order they complete, so the bank
+  // number only matters to the builder's own count.
   wire [LANES*PRS_TBL_VAL_W-1:0] prs_lut_lookup_s4;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_bank = prs_tbl_tw_bank;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   prs_lut_tables #(
       .LANES    (LANES),
@@ -281,11 +287,10 @@ module prs_lut #(
   ) u_tables (
       .clk              (clk),
       .prs_tbl_tw_valid (prs_tbl_tw_valid),
-      .prs_tbl_tw_bank  (prs_tbl_tw_bank),
       .prs_tbl_tw_lane  (prs_tbl_tw_lane),
       .prs_tbl_tw_rep   (prs_tbl_tw_rep),
       .prs_tbl_tw_data  (prs_tbl_tw_data),
-      .prs_lut_bank_s3  (prs_lut_bank_s3),
+      .prs_lut_load     (prs_lut_load),
       .prs_lut_index_s3 (prs_lut_index_s3),
       .prs_lut_neg_s3   (prs_lut_neg_s3),
       .prs_lut_lookup_s4(prs_lut_lookup_s4)

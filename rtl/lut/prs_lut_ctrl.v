@@ -34,7 +34,7 @@ module prs_lut_ctrl #(
     // tables
     input  wire                  prs_tbl_tdone,
     output reg                   prs_lut_trel,
-    output wire                  prs_lut_bank_s3,
+    output wire                  prs_lut_load,
     // credits and corrections
     input  wire                  prs_dq_credit,
     input  wire                  prs_lut_cv_ok,
@@ -84,16 +84,15 @@ module prs_lut_ctrl #(
   localparam integer LAST_STAGE = 5;
 
   // INFO FIELDS
-  localparam integer F_TBANK = 0;
-  localparam integer F_LAST_ROW = 1;
-  localparam integer F_EMIT = 2;
-  localparam integer F_GROUP = 3;
-  localparam integer F_PACKED = 4;
-  localparam integer F_START = 5;
-  localparam integer F_MASK = 6;  // 3 bits
-  localparam integer F_TOKEN = 9;  // 3 bits
-  localparam integer F_RB = 12;  // 8 bits
-  localparam integer F_R0 = 20;  // ROW_W bits
+  localparam integer F_LAST_ROW = 0;
+  localparam integer F_EMIT = 1;
+  localparam integer F_GROUP = 2;
+  localparam integer F_PACKED = 3;
+  localparam integer F_START = 4;
+  localparam integer F_MASK = 5;  // 3 bits
+  localparam integer F_TOKEN = 8;  // 3 bits
+  localparam integer F_RB = 11;  // 8 bits
+  localparam integer F_R0 = 19;  // ROW_W bits
   localparam integer F_NROWS = F_R0 + ROW_W;  // 2 bits
   localparam integer F_NEW_A = F_NROWS + 2;
   localparam integer F_STRADDLE = F_NEW_A + 1;
@@ -122,8 +121,9 @@ module prs_lut_ctrl #(
   reg [PASS_W-1:0] read_pass;
   reg [QUARTER_W-1:0] read_quarter;
   reg [ROW_W-1:0] read_row;
-  reg table_bank;
   reg [TBL_W-1:0] tables_ready;
+  reg spare_full;  // a complete table waits in the spare copy
+  reg read_free;  // no pass still reads the read copy
   reg [CREDIT_W-1:0] credits;
   reg [RES_W:2] port_busy;  // bit k: accumulator port taken k cycles ahead
 
@@ -239,7 +239,6 @@ module prs_lut_ctrl #(
             && port_free && !(need_read && word_hit) && !prs_seq_flush;
 
   wire [INFO_W-1:0] info_s0;
-  assign info_s0[F_TBANK]              = table_bank;
   assign info_s0[F_LAST_ROW]           = last_row;
   assign info_s0[F_EMIT]               = emit;
   assign info_s0[F_GROUP]              = group_mode;
@@ -267,17 +266,14 @@ module prs_lut_ctrl #(
       read_pass    <= {PASS_W{1'b0}};
       read_quarter <= {QUARTER_W{1'b0}};
       read_row     <= {ROW_W{1'b0}};
-      table_bank   <= 1'b0;
     end else if (prs_seq_flush) begin
       read_half    <= 1'b0;
       read_pass    <= {PASS_W{1'b0}};
       read_quarter <= {QUARTER_W{1'b0}};
       read_row     <= {ROW_W{1'b0}};
-      table_bank   <= 1'b0;
     end else if (enter) begin
       if (last_row) begin
-        read_row   <= {ROW_W{1'b0}};
-        table_bank <= !table_bank;
+        read_row <= {ROW_W{1'b0}};
         if (!last_quarter) begin
           read_quarter <= read_quarter + 1'b1;
         end else if (last_pass) begin
@@ -336,6 +332,10 @@ module prs_lut_ctrl #(
     end
   end
 
+  // RELEASE
+  // The last lane row of a pass reads its table at s3.
+  wire last_read = valid_q[3] && info_q[3][F_LAST_ROW];
+
   // PIPELINE
   integer k;
   always @(posedge clk or negedge rst_n) begin
@@ -353,7 +353,7 @@ module prs_lut_ctrl #(
       valid_q             <= {valid_q[LAST_STAGE-1:1], enter};
       prs_lut_rd_valid_s1 <= enter;
       release_s1          <= enter && pass_end && last_pass;
-      prs_lut_trel        <= valid_q[3] && info_q[3][F_LAST_ROW];
+      prs_lut_trel        <= last_read;
     end
   end
 
@@ -367,7 +367,7 @@ module prs_lut_ctrl #(
   end
 
   assign prs_lut_quarter_s2 = info_q[2][F_QUARTER+:QUARTER_W];
-  assign prs_lut_bank_s3 = info_q[3][F_TBANK];
+  assign prs_lut_load = spare_full && (read_free || last_read);
 
   // WRITER
   wire [CNT_W-1:0] write_lrows = half_cmd[write_half][PRS_TC_LROWS+:CNT_W];
@@ -451,6 +451,27 @@ module prs_lut_ctrl #(
   always @(posedge clk) begin
     if (accept) begin
       half_cmd[accept_half] <= prs_seq_tc_lut;
+    end
+  end
+
+  // TABLE LOAD
+  // A complete table moves from the spare copy to the read copy once the
+  // pass before has made its last lookup, so passes find their tables in
+  // the order they completed. The load comes a cycle after the tdone at the
+  // earliest, which is also the earliest edge at which the builder's next
+  // write can land, and the read copy takes the spare copy from before that
+  // edge. A pass starts only after its tdone, so its first lookup comes two
+  // cycles after the load or later.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spare_full <= 1'b0;
+      read_free  <= 1'b1;
+    end else if (prs_seq_flush) begin
+      spare_full <= 1'b0;
+      read_free  <= 1'b1;
+    end else begin
+      spare_full <= prs_tbl_tdone || (spare_full && !prs_lut_load);
+      read_free  <= !prs_lut_load && (read_free || last_read);
     end
   end
 

@@ -1,4 +1,4 @@
-// Lookup tables of the array: two banks per lane in clock-gated flops.
+// Lookup tables of the array: a spare table and a read table per lane in clock-gated flops.
 module prs_lut_tables #(
     parameter integer LANES = 96,
     parameter integer REPLICATE = 1,  // a packed table write also fills the other thirds
@@ -9,59 +9,81 @@ module prs_lut_tables #(
 ) (
     input  wire                     clk,
     input  wire                     prs_tbl_tw_valid,
-    input  wire                     prs_tbl_tw_bank,
     input  wire [       LANE_W-1:0] prs_tbl_tw_lane,
     input  wire                     prs_tbl_tw_rep,
     input  wire [       DATA_W-1:0] prs_tbl_tw_data,
-    input  wire                     prs_lut_bank_s3,
+    input  wire                     prs_lut_load,
     input  wire [LANES*INDEX_W-1:0] prs_lut_index_s3,
     input  wire [        LANES-1:0] prs_lut_neg_s3,
     output reg  [  LANES*VAL_W-1:0] prs_lut_lookup_s4
 );
 
-  localparam integer BANKS = 2;
   localparam integer THIRD = LANES / 3;
+  localparam integer ENTRIES = DATA_W / VAL_W;
 
   genvar lane;
-  genvar bank;
+  genvar slot;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire [DATA_W-1:0] entries[0:BANKS-1];
+      localparam integer BASE = lane % THIRD;
+      localparam [LANE_W-1:0] SELF_LANE = lane;
+      localparam [LANE_W-1:0] BASE_LANE = BASE[LANE_W-1:0];
 
-      // STORAGE
-      // Each lane and bank is written whole on its own gated clock, so the
-      // flops need no enable mux. A replicated write also lands in the same
-      // lane of the other two thirds. Quarter tables hold one group per lane
-      // and are never replicated.
-      for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
-        localparam integer BASE = lane % THIRD;
-        localparam [LANE_W-1:0] SELF_LANE = lane;
-        localparam [LANE_W-1:0] BASE_LANE = BASE[LANE_W-1:0];
-        wire hit_lane = (prs_tbl_tw_lane == SELF_LANE)
-            || ((REPLICATE != 0) && prs_tbl_tw_rep && (prs_tbl_tw_lane == BASE_LANE));
-        wire write_en = prs_tbl_tw_valid && (prs_tbl_tw_bank == bank) && hit_lane;
-        wire gclk;
-        reg [DATA_W-1:0] table_q;
+      // SPARE TABLE
+      // The builder writes a lane whole, so the flops load on a gated clock
+      // and need no enable mux. A replicated write also lands in the same
+      // lane of the other two thirds. Quarter tables are never replicated.
+      wire hit_lane = (prs_tbl_tw_lane == SELF_LANE)
+          || ((REPLICATE != 0) && prs_tbl_tw_rep && (prs_tbl_tw_lane == BASE_LANE));
+      wire spare_gclk;
+      reg [DATA_W-1:0] spare_q;
 
-        prs_clk_gate u_gate (
-            .clk (clk),
-            .en  (write_en),
-            .gclk(gclk)
-        );
+      prs_clk_gate u_spare_gate (
+          .clk (clk),
+          .en  (prs_tbl_tw_valid && hit_lane),
+          .gclk(spare_gclk)
+      );
 
-        always @(posedge gclk) begin
-          table_q <= prs_tbl_tw_data;
-        end
+      always @(posedge spare_gclk) begin
+        spare_q <= prs_tbl_tw_data;
+      end
 
-        assign entries[bank] = table_q;
+      // READ TABLE
+      // Lookups read only this copy, so a lane needs one 40-way select
+      // instead of two and a bank mux.
+      wire read_gclk;
+      reg [DATA_W-1:0] read_q;
+
+      prs_clk_gate u_read_gate (
+          .clk (clk),
+          .en  (prs_lut_load),
+          .gclk(read_gclk)
+      );
+
+      always @(posedge read_gclk) begin
+        read_q <= spare_q;
       end
 
       // LOOKUP
-      // Entry 0 is the constant zero and is not stored.
+      // Entry 0 is the constant zero and is not stored, so no select is
+      // raised for it.
       wire [INDEX_W-1:0] index = prs_lut_index_s3[lane*INDEX_W+:INDEX_W];
-      wire [DATA_W-1:0] row = entries[prs_lut_bank_s3];
-      wire [INDEX_W-1:0] slot = index - 1'b1;
-      wire [VAL_W-1:0] entry = (index == {INDEX_W{1'b0}}) ? {VAL_W{1'b0}} : row[slot*VAL_W+:VAL_W];
+      wire [ENTRIES-1:0] select;
+
+      for (slot = 0; slot < ENTRIES; slot = slot + 1) begin : g_slot
+        localparam [INDEX_W-1:0] CODE = slot + 1;
+        assign select[slot] = (index == CODE);
+      end
+
+      reg [VAL_W-1:0] entry;
+      integer item;
+
+      always @(*) begin
+        entry = {VAL_W{1'b0}};
+        for (item = 0; item < ENTRIES; item = item + 1) begin
+          entry = entry | ({VAL_W{select[item]}} & read_q[item*VAL_W+:VAL_W]);
+        end
+      end
 
       always @(posedge clk) begin
         prs_lut_lookup_s4[lane*VAL_W+:VAL_W] <= prs_lut_neg_s3[lane] ? -entry : entry;
