@@ -539,3 +539,260 @@ from these two without a beat queue. The next beat's first read goes out in
 the cycle the held beat is taken, so a beat leaves at most every other cycle.
 Write responses return in burst order, and the address of a failing burst is
 found by a second walk over the row block's bursts.
+
+Accumulator bounds
+------------------
+
+No sum in the datapath can overflow within the limits of the interface
+specification: K at most 32,768, |q| at most 127 (the quantizer never makes
+-128), trits in {-1, 0, +1}, offsets from -2 to +127/64, and up to four
+residuals of magnitude at most 448 per row and slice. A row of 32,768
+elements spans at most 86 slices. We write S for the largest token sum,
+32,768 * 127 = 4,161,536, and R for the largest residual sum of one row and
+slice, 4 * 448 * 127 = 227,584.
+
+The table gives each quantity with its signal, its width in bits (two's
+complement unless marked unsigned), the worst-case magnitude and its
+derivation. Build R values carry 9 fraction bits (6 for the offset product)
+and are given in units of one. The margin is the largest magnitude the signal
+can hold divided by the worst case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Signal
+     - Bits
+     - Worst case
+     - Derivation
+     - Margin
+   * - Activation in the table builder
+     - ``prs_tbl_chunk_s4``, per byte
+     - 8
+     - 127
+     - quantizer clamp
+     - -128 unused
+   * - Pair sum
+     - ``prs_tbl_pair_s5``
+     - 10
+     - 254
+     - 2 * 127
+     - 2.01
+   * - Table entry
+     - ``prs_tbl_tw_data``
+     - 10
+     - 508
+     - 4 * 127
+     - 1.006
+   * - Pattern index
+     - ``prs_lut_index_s3``
+     - 6, unsigned
+     - 40
+     - 1 + 3 + 9 + 27
+     - 1.58
+   * - Lookup
+     - ``prs_lut_lookup_s4``
+     - 10
+     - 508
+     - one table entry
+     - 1.006
+   * - Lane third, 96 lanes (carry-save pair and sum)
+     - ``prs_lut_sum_s5`` + ``prs_lut_carry_s5``, ``prs_lut_third_s6``
+     - 15
+     - 16,256
+     - 32 * 508
+     - 1.008
+   * - Lane third, 24 lanes
+     - as above
+     - 15
+     - 4,064
+     - 8 * 508
+     - 4.03
+   * - Row part of a lane row, build D
+     - ``part_s7`` of ``prs_lut_acc``
+     - 17
+     - 48,768 (12,192 at 24 lanes)
+     - 96 * 508
+     - 1.34
+   * - Third part of a lane row, build D
+     - ``part_s7``
+     - 17
+     - 16,256 (12,192 at 24 lanes)
+     - 32 * 508
+     - 4.03
+   * - Row accumulator and row span, build D
+     - accumulator words, ``prs_lut_sp_value``
+     - 32
+     - 4,161,536
+     - S
+     - 516
+   * - Scale-group span, build D
+     - ``prs_lut_sp_value``
+     - 32
+     - 16,256
+     - 128 * 127
+     - 132,104
+   * - Slice values in the correction unit
+     - ``prs_tbl_qs_data``, per byte
+     - 8
+     - 127
+     - quantizer clamp
+     - -128 unused
+   * - Sum of eight values
+     - ``eights_s1`` of ``prs_cor_slice``
+     - 11
+     - 1,016
+     - 8 * 127
+     - 1.007
+   * - Chunk sum
+     - ``chunk_sum_s2``, ``csum0``, ``csum1``
+     - 14
+     - 4,064
+     - 32 * 127
+     - 2.02
+   * - Scale-group sum of q
+     - ``gsum0``, ``gsum1``
+     - 16
+     - 16,256
+     - 128 * 127
+     - 2.02
+   * - Offset multiplier
+     - ``pass_mult`` of ``prs_cor``
+     - 24
+     - 4,161,536 (16,256 per group)
+     - S
+     - 2.02
+   * - Signed residual activation
+     - ``sq_s2`` of ``prs_cor_math``
+     - 9
+     - 127
+     - quantizer clamp
+     - 2.01
+   * - Residual significand product
+     - ``product`` of ``prs_cor_math``
+     - 13
+     - 1,905
+     - 127 * 15 (significand in eighths)
+     - 2.15
+   * - Residual term
+     - ``term_s3``
+     - 27, 9 fraction
+     - 56,896
+     - 448 * 127
+     - 2.30
+   * - Residual pair
+     - ``pair_s4``
+     - 28, 9 fraction
+     - 113,792
+     - 2 * 448 * 127
+     - 2.30
+   * - Residual sum of a third
+     - ``quad_s5``
+     - 29, 9 fraction
+     - 227,584
+     - R
+     - 2.30
+   * - Offset term
+     - ``ofs_prod_s3``
+     - 32, 6 fraction
+     - 8,323,072
+     - 2 * S
+     - 4.03
+   * - Correction entry, per row or tensor
+     - ``sum_s6`` of ``prs_cor_math``, ``entry_s6`` of ``prs_lut_acc``
+     - 40, 9 fraction
+     - 8,550,656
+     - 2 * S + R
+     - 125.6
+   * - Correction entry, per group
+     - as above
+     - 40, 9 fraction
+     - 260,096
+     - 2 * 128 * 127 + R
+     - 4,128
+   * - Row part of a lane row, build R
+     - ``part_s7``
+     - 40, 9 fraction
+     - 8,599,424
+     - 96 * 508 + 2 * S + R
+     - 124.9
+   * - Group part and scale-group span, build R
+     - ``part_s7``, ``prs_lut_sp_value``
+     - 40, 9 fraction
+     - 276,352
+     - 3 * 128 * 127 + R
+     - 3,885
+   * - Row accumulator and row span, build R
+     - accumulator words, ``prs_lut_sp_value``
+     - 40, 9 fraction
+     - 32,056,832
+     - 3 * S + 86 * R
+     - 33.5
+   * - Quantized activation
+     - ``prs_act_q_s10``
+     - 8
+     - 127
+     - quantizer clamp
+     - -128 unused
+   * - Sum of four activations
+     - ``prs_act_four_s11``
+     - 10
+     - 508
+     - 4 * 127
+     - 1.006
+   * - Sum of sixteen activations
+     - ``prs_act_sixteen_s12``
+     - 12
+     - 2,032
+     - 16 * 127
+     - 1.007
+   * - Beat sum
+     - ``beat_sum_s12``
+     - 13
+     - 4,064
+     - 32 * 127
+     - 1.008
+   * - Token sum
+     - ``token_sum``, ``prs_act_tsum``
+     - 24
+     - 4,161,536
+     - S
+     - 2.02
+   * - Span operand of dequantize
+     - ``op_value`` of ``prs_dq``
+     - 32 or 40
+     - as the spans above
+     - one span
+     - as the spans
+   * - Span magnitude
+     - ``mag_s1`` of ``prs_dq_imul``
+     - 32 or 40, unsigned
+     - as the row spans
+     - one span
+     - 516 or 33.5
+   * - Exact product with the scale significand
+     - ``prod_s2`` of ``prs_dq_imul``
+     - 40 or 48, unsigned
+     - 255 times the row span
+     - 8-bit significand
+     - 1,036 or 67
+
+The table entries, the lookups and the lane third sums at 96 lanes have
+almost no margin. They are exact only because -128 never occurs: a q of
+-128 under a trit of -1 gives a term of +128, and four of them overflow a
+10-bit entry. The partial sums of the activation unit are as tight, but a
+sum of -128 values would still fit them.
+
+The build R row bound is the specification's 2^25 with about 5% to spare. It
+counts four residuals of 448 in every slice, including a last slice of only
+128 elements.
+
+Every row is asserted in a bound checker (``prs_<unit>_bound_chk``) in
+every simulation. A stage with a valid signal is checked whenever it is
+valid. The adder trees and the integer stages of ``prs_dq_imul`` have no
+valid, so each of their stages is checked whenever its input was in range one
+cycle before. The build R slice parts and correction entries, the build R
+scale-group spans and the span operands of dequantize are checked by
+``prs_top_bound_chk`` only, because the array and dequantize testbenches
+drive corrections and spans beyond these bounds to exercise the full widths.
+The table entry bound is asserted by the table builder's own checker.
