@@ -132,6 +132,12 @@ def run(row, work_root, timeout, top_gate, top_build_jobs):
     test_dir, _, test_filter = target.partition(":")
     command = ["make", "-C", test_dir] + settings
     env = dict(os.environ, TMPDIR=os.environ.get("TMPDIR", "/tmp"))
+
+    # A parent make run with -O would hold the test's output until it ends,
+    # so the first failure could not stop it early.
+    flags = [flag for flag in env.get("MAKEFLAGS", "").split()
+             if not flag.startswith(("-O", "--output-sync", "--sync-mutex"))]
+    env["MAKEFLAGS"] = " ".join(flags)
     if test_dir == "dv/tb":
         command.append(f"JOBS={top_build_jobs}")
         if test_filter:
