@@ -1,7 +1,8 @@
 // Bound assertions of the weight decoder.
 module prs_dec_chk #(
     parameter integer BUILD_R = 0,
-    parameter integer ADDR_W  = 40
+    parameter integer ADDR_W  = 40,
+    parameter integer LANES   = 96
 ) (
     clk,
     rst_n,
@@ -10,8 +11,6 @@ module prs_dec_chk #(
     prs_seq_tc_dec,
     prs_wf_valid,
     prs_dec_wf_ready,
-    prs_wf_last,
-    prs_wf_slot,
     prs_dec_lr_valid,
     prs_lut_lr_ready,
     prs_dec_lr_data,
@@ -30,10 +29,9 @@ module prs_dec_chk #(
     prs_dec_st_loc,
     prs_seq_flush,
     lr_tile_end,
-    gb_beats,
-    gb_in_tile,
-    gb_head_first,
-    lr_count,
+    gb_count,
+    gb_tiles,
+    gb_sub_row,
     sc_count,
     of_count,
     rs_count,
@@ -41,7 +39,14 @@ module prs_dec_chk #(
     draining,
     beat_take,
     cur_slot,
-    cur_job_head
+    cur_job_head,
+    sub_index,
+    head_valid,
+    head_pop,
+    head_data,
+    head_last,
+    head_slot,
+    in_count
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared constants, few used here
@@ -56,8 +61,6 @@ module prs_dec_chk #(
   input wire [PRS_TC_W-1:0] prs_seq_tc_dec;
   input wire prs_wf_valid;
   input wire prs_dec_wf_ready;
-  input wire prs_wf_last;
-  input wire prs_wf_slot;
   input wire prs_dec_lr_valid;
   input wire prs_lut_lr_ready;
   input wire [PRS_LROW_W-1:0] prs_dec_lr_data;
@@ -76,10 +79,9 @@ module prs_dec_chk #(
   input wire [ADDR_W-1:0] prs_dec_st_loc;
   input wire prs_seq_flush;
   input wire lr_tile_end;
-  input wire [2:0] gb_beats;
-  input wire gb_in_tile;
-  input wire gb_head_first;
-  input wire [1:0] lr_count;
+  input wire [8:0] gb_count;
+  input wire [1:0] gb_tiles;
+  input wire [1:0] gb_sub_row;
   input wire [1:0] sc_count;
   input wire [1:0] of_count;
   input wire [1:0] rs_count;
@@ -88,8 +90,16 @@ module prs_dec_chk #(
   input wire beat_take;
   input wire cur_slot;
   input wire cur_job_head;
+  input wire [1:0] sub_index;
+  input wire head_valid;
+  input wire head_pop;
+  input wire [PRS_BEAT_W-1:0] head_data;
+  input wire head_last;
+  input wire head_slot;
+  input wire [1:0] in_count;
 
   localparam integer RING = 32;
+  localparam integer META_DEPTH = (LANES == PRS_SLICE_GROUPS) ? 2 : 1;
 
   wire tc_fire = prs_seq_tc_dec_valid && prs_dec_tc_ready;
   wire lr_fire = prs_dec_lr_valid && prs_lut_lr_ready;
@@ -176,8 +186,8 @@ module prs_dec_chk #(
       sc_sent <= sc_sent + {31'd0, sc_fire};
       of_sent <= of_sent + {31'd0, of_fire};
       rs_sent <= rs_sent + {31'd0, rs_fire};
-      if (prs_wf_valid && prs_dec_wf_ready) begin
-        stream_at_head <= prs_wf_last;
+      if (head_pop) begin
+        stream_at_head <= head_last;
       end
     end
   end
@@ -238,8 +248,14 @@ module prs_dec_chk #(
                    prs_dec_rs_valid && $stable(
       prs_dec_rs_data
   ));
+  // A weight beat read in sub-beats stays at the head until its last one.
+  sub_beat_held :
+  assert property (@(posedge clk) disable iff (!rst_n || prs_seq_flush)
+                   sub_index != 2'd0 |-> head_valid && $stable(
+      head_data
+  ));
   beat_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_take |-> prs_wf_slot == cur_slot);
+  assert property (@(posedge clk) disable iff (!rst_n) beat_take |-> head_slot == cur_slot);
   // Job boundaries of the stream and of the tiles meet, even when the next job
   // uses the same slot.
   beat_job_head :
@@ -268,7 +284,7 @@ module prs_dec_chk #(
                    stopped && !draining |-> !prs_dec_wf_ready && !prs_dec_tc_ready);
   drain_ends_at_last :
   assert property (@(posedge clk) disable iff (!rst_n || prs_seq_flush)
-                   draining && prs_wf_valid && prs_wf_last |=> !draining);
+                   draining && head_valid && head_last |=> !draining);
 
   // LANE ROWS PER TILE
   lr_has_tile :
@@ -295,21 +311,30 @@ module prs_dec_chk #(
     end
   endgenerate
 
-  // FIFOS
+  // GEARBOX AND BUFFERS
   gearbox_depth :
-  assert property (@(posedge clk) disable iff (!rst_n) gb_beats <= 3'd4);
-  gearbox_tile_start :
+  assert property (@(posedge clk) disable iff (!rst_n) gb_count <= 9'(2 * LANES) && gb_tiles <= 2'd2);
+  // Sub-rows after the first are written on a gated clock whose enable
+  // ignores lr_ready, which holds only while no lane row is offered.
+  gearbox_sub_row_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   !gb_in_tile && gb_beats != 3'd0 |-> gb_head_first);
-  out_depth :
+                   gb_sub_row != 2'd0 |-> !prs_dec_lr_valid);
+  input_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) in_count <= 2'd2);
+  input_taken :
+  assert property (@(posedge clk) disable iff (!rst_n || prs_seq_flush)
+                   prs_wf_valid && prs_dec_wf_ready |=> in_count != 2'd0);
+  meta_depth :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   lr_count <= 2'd2 && sc_count <= 2'd2 && of_count <= 2'd2 && rs_count <= 2'd2);
+                   sc_count <= 2'(META_DEPTH) && of_count <= 2'(META_DEPTH) &&
+                   rs_count <= 2'(META_DEPTH));
 
 endmodule
 
 bind prs_dec prs_dec_chk #(
     .BUILD_R(BUILD_R),
-    .ADDR_W (ADDR_W)
+    .ADDR_W (ADDR_W),
+    .LANES  (LANES)
 ) u_prs_dec_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -318,8 +343,6 @@ bind prs_dec prs_dec_chk #(
     .prs_seq_tc_dec      (prs_seq_tc_dec),
     .prs_wf_valid        (prs_wf_valid),
     .prs_dec_wf_ready    (prs_dec_wf_ready),
-    .prs_wf_last         (prs_wf_last),
-    .prs_wf_slot         (prs_wf_slot),
     .prs_dec_lr_valid    (prs_dec_lr_valid),
     .prs_lut_lr_ready    (prs_lut_lr_ready),
     .prs_dec_lr_data     (prs_dec_lr_data),
@@ -338,10 +361,9 @@ bind prs_dec prs_dec_chk #(
     .prs_dec_st_loc      (prs_dec_st_loc),
     .prs_seq_flush       (prs_seq_flush),
     .lr_tile_end         (lr_tile_end),
-    .gb_beats            (gb_beats),
-    .gb_in_tile          (gb_in_tile),
-    .gb_head_first       (gb_head_first),
-    .lr_count            (lr_count),
+    .gb_count            (gb_count),
+    .gb_tiles            (gb_tiles),
+    .gb_sub_row          (gb_sub_row),
     .sc_count            (sc_count),
     .of_count            (of_count),
     .rs_count            (rs_count),
@@ -349,5 +371,12 @@ bind prs_dec prs_dec_chk #(
     .draining            (draining),
     .beat_take           (beat_take),
     .cur_slot            (cur_slot),
-    .cur_job_head        (cur_job_head)
+    .cur_job_head        (cur_job_head),
+    .sub_index           (sub_index),
+    .head_valid          (head_valid),
+    .head_pop            (head_pop),
+    .head_data           (head_data),
+    .head_last           (head_last),
+    .head_slot           (head_slot),
+    .in_count            (in_count)
 );

@@ -1,7 +1,8 @@
 // Weight decoder: metadata split and checks, weight decode and checks, lane-row gearbox.
 module prs_dec #(
     parameter integer BUILD_R = 0,
-    parameter integer ADDR_W  = 40
+    parameter integer ADDR_W  = 40,
+    parameter integer LANES   = 96
 ) (
     clk,
     rst_n,
@@ -48,10 +49,8 @@ module prs_dec #(
   input wire prs_wf_valid;
   output wire prs_dec_wf_ready;
   input wire [PRS_BEAT_W-1:0] prs_wf_data;
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [1:0] prs_wf_resp;  // bit 1 flags SLVERR and DECERR
-  input wire prs_wf_slot;  // checked against the tile in the checker
-  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [1:0] prs_wf_resp;
+  input wire prs_wf_slot;
   input wire prs_wf_last;
   output wire prs_dec_lr_valid;
   input wire prs_lut_lr_ready;
@@ -78,6 +77,10 @@ module prs_dec #(
   localparam [1:0] PART_RESID = 2'd2;
   localparam [1:0] PART_WEIGHT = 2'd3;
 
+  localparam integer SUBS = PRS_SLICE_GROUPS / LANES;  // sub-beats per weight beat
+  localparam integer SUB_W = PRS_BEAT_W / SUBS;
+  localparam [1:0] LAST_SUB = SUBS[1:0] - 2'd1;
+  localparam integer META_DEPTH = (SUBS == 1) ? 2 : 1;
   localparam integer SCALES_PER_BEAT = 32;
   localparam integer RES_ROWS_PER_BEAT = 7;
   localparam integer LEN_W = 32;
@@ -95,7 +98,6 @@ module prs_dec #(
   // CONTROL STATE
   reg stopped;  // error reported, wait for flush
   reg draining;  // stream past its layout, drop beats until last
-  reg cut_short;  // job's last beat came before its layout ended
 
   // TILE COMMAND PREFETCH
   wire [8:0] tc_rows = prs_seq_tc_dec[PRS_TC_ROWS+:9];
@@ -147,31 +149,60 @@ module prs_dec #(
   reg cur_packed;
   reg [8:0] cur_rows;
   reg [ADDR_W-1:0] next_addr;
+  reg [1:0] sub;  // sub-beat of the weight beat on the input
 
-  // STAGE 0, BEAT ACCEPT
-  wire advance1;
-  wire error_s2;
-  reg valid_s2;
+  // INPUT BUFFER
+  // Two beats are held ahead of the checks, so the ready to the fetch comes
+  // from registers and the decode starts from a flop.
+  wire head_valid;
+  wire [PRS_BEAT_W-1:0] head_data;
+  wire head_last;
+  wire head_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] head_resp;  // bit 1 flags SLVERR and DECERR
+  wire head_slot;  // checked against the tile in the checker
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire in_buf_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] in_count;  // checker tap
+  /* verilator lint_on UNUSEDSIGNAL */
 
+  // Beats are taken only while a tile is current, so the first beats of a job
+  // wait at the fetch for its tile command.
+  wire wf_open = alive && (draining || (cur_valid && !stopped));
+
+  assign prs_dec_wf_ready = wf_open && in_buf_ready;
+
+  prs_dec_beat_buf #(
+      .DEPTH(2),
+      .WIDTH(PRS_BEAT_W + 4)
+  ) u_in_buf (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (prs_seq_flush),
+      .in_valid (prs_wf_valid && wf_open),
+      .in_ready (in_buf_ready),
+      .in_data  ({prs_wf_slot, prs_wf_last, prs_wf_resp, prs_wf_data}),
+      .out_valid(head_valid),
+      .out_ready(head_pop),
+      .out_data ({head_slot, head_last, head_resp, head_data}),
+      .count    (in_count)
+  );
+
+  // BEAT INPUT
+  // A beat is checked whole in the cycle its first sub-beat goes on, and with
+  // LANES below 96 its weight sub-beats then go on one per cycle while the
+  // fetch holds the beat.
   wire [1:0] part = (cur_ms_left != 5'd0) ? PART_SCALE :
                     (cur_mo_left != 4'd0) ? PART_OFFSET :
                     (cur_mr_left != 6'd0) ? PART_RESID : PART_WEIGHT;
   wire tile_end = (part == PART_WEIGHT) && (cur_wt_left == 9'd1);
   wire layout_end = tile_end && cur_job_last;
-
-  // A short stream is reported two stages later. Hold ready low from the beat
-  // after its last, because the fetch may already stream the next job's beats.
-  assign prs_dec_wf_ready = draining || (!stopped && !cut_short && !(valid_s2 && error_s2) &&
-                                         cur_valid && advance1);
-
-  wire beat_take = prs_wf_valid && prs_dec_wf_ready && !draining;
-  wire tile_done = beat_take && tile_end;
-  wire cur_load = nxt_valid && (!cur_valid || tile_done);
-
-  wire [ADDR_W-1:0] job_addr = job_info[cur_slot][PRS_JI_W_ADDR+:ADDR_W];
-  wire [ADDR_W-1:0] beat_addr = cur_job_head ? job_addr : next_addr;
+  wire [1:0] sub_index = (SUBS == 1) ? 2'd0 : sub;
+  wire first_sub = (sub_index == 2'd0);
 
   reg [7:0] beat_groups;
+  reg [7:0] sub_groups;
 
   always @(*) begin
     case (cur_pack)
@@ -179,7 +210,40 @@ module prs_dec #(
       PRS_PACK_5T: beat_groups = PRS_GPB_5T[7:0];
       default: beat_groups = PRS_GPB_3OF4[7:0];
     endcase
+    sub_groups = beat_groups / SUBS[7:0];
   end
+
+  wire [14:0] sub_groups_wide = {7'd0, sub_groups};
+  wire sub_end = (cur_groups_left <= sub_groups_wide);
+  wire [8:0] sub_count = sub_end ? {1'b0, cur_groups_left[7:0]} : {1'b0, sub_groups};
+  wire last_sub = (part != PART_WEIGHT) || (sub_index == LAST_SUB) || sub_end;
+
+  wire sc_in_ready;
+  wire of_in_ready;
+  wire rs_in_ready;
+  wire gb_in_ready;
+  reg dest_ready;
+
+  always @(*) begin
+    case (part)
+      PART_SCALE: dest_ready = sc_in_ready;
+      PART_OFFSET: dest_ready = of_in_ready;
+      PART_RESID: dest_ready = rs_in_ready;
+      default: dest_ready = gb_in_ready;
+    endcase
+  end
+
+  wire can_go = cur_valid && !stopped && !draining && dest_ready;
+  wire go = can_go && head_valid;
+  wire commit;  // go without an error in the beat
+
+  assign head_pop = head_valid && (draining || (can_go && last_sub));
+  wire beat_take = head_pop && !draining;
+  wire tile_done = beat_take && tile_end;
+  wire cur_load = nxt_valid && (!cur_valid || tile_done);
+
+  wire [ADDR_W-1:0] job_addr = job_info[cur_slot][PRS_JI_W_ADDR+:ADDR_W];
+  wire [ADDR_W-1:0] beat_addr = cur_job_head ? job_addr : next_addr;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -220,6 +284,7 @@ module prs_dec #(
       cur_packed        <= 1'b0;
       cur_rows          <= 9'd0;
       next_addr         <= {ADDR_W{1'b0}};
+      sub               <= 2'd0;
     end else if (prs_seq_flush) begin
       cur_valid    <= 1'b0;
       cur_job_head <= 1'b0;
@@ -227,7 +292,12 @@ module prs_dec #(
       cur_mo_left  <= 4'd0;
       cur_mr_left  <= 6'd0;
       cur_wt_left  <= 9'd0;
+      sub          <= 2'd0;
     end else begin
+      if (commit && (part == PART_WEIGHT)) begin
+        sub <= last_sub ? 2'd0 : sub_index + 2'd1;
+        cur_groups_left <= sub_end ? 15'd0 : cur_groups_left - sub_groups_wide;
+      end
       if (beat_take) begin
         next_addr    <= beat_addr + BEAT_STRIDE;
         cur_job_head <= 1'b0;
@@ -245,8 +315,6 @@ module prs_dec #(
         end
         if (part == PART_WEIGHT) begin
           cur_wt_left <= cur_wt_left - 9'd1;
-          cur_groups_left  <= (cur_groups_left > {7'd0, beat_groups}) ?
-                              cur_groups_left - {7'd0, beat_groups} : 15'd0;
           cur_weight_first <= 1'b0;
         end
       end
@@ -273,175 +341,72 @@ module prs_dec #(
     end
   end
 
-  // STAGE 1, DECODE AND CHECK
-  reg valid_s1;
-  reg [PRS_BEAT_W-1:0] data_s1;
-  reg resp_err_s1;
-  reg last_s1;
-  reg [1:0] part_s1;
-  reg [ADDR_W-1:0] addr_s1;
-  reg slot_s1;
-  reg tile_end_s1;
-  reg layout_end_s1;
-  reg [5:0] scales_s1;
-  reg [2:0] res_rows_s1;
-  reg [6:0] groups_s1;
-  reg [1:0] pack_s1;
-  reg weight_first_s1;
-  reg [6:0] group_count_s1;
-  reg packed_s1;
-  reg [8:0] rows_s1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s1 <= 1'b0;
-    end else if (prs_seq_flush || (valid_s2 && error_s2)) begin
-      valid_s1 <= 1'b0;
-    end else if (advance1) begin
-      valid_s1 <= beat_take;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (beat_take) begin
-      data_s1         <= prs_wf_data;
-      resp_err_s1     <= prs_wf_resp[1];
-      last_s1         <= prs_wf_last;
-      part_s1         <= part;
-      addr_s1         <= beat_addr;
-      slot_s1         <= cur_slot;
-      tile_end_s1     <= tile_end;
-      layout_end_s1   <= layout_end;
-      scales_s1       <= (cur_scales_left > SCALE_STEP) ? 6'd32 : cur_scales_left[5:0];
-      res_rows_s1     <= (cur_res_rows_left > RES_ROW_STEP) ? 3'd7 : cur_res_rows_left[2:0];
-      groups_s1       <= (cur_groups_left > GROUP_CAP) ? 7'd96 : cur_groups_left[6:0];
-      pack_s1         <= cur_pack;
-      weight_first_s1 <= cur_weight_first;
-      group_count_s1  <= cur_group_count;
-      packed_s1       <= cur_packed;
-      rows_s1         <= cur_rows;
-    end
-  end
+  // BEAT CHECKS
+  wire [5:0] scale_count = (cur_scales_left > SCALE_STEP) ? 6'd32 : cur_scales_left[5:0];
+  wire [2:0] res_rows = (cur_res_rows_left > RES_ROW_STEP) ? 3'd7 : cur_res_rows_left[2:0];
+  wire [6:0] weight_groups = (cur_groups_left > GROUP_CAP) ? 7'd96 : cur_groups_left[6:0];
 
   reg [SCALES_PER_BEAT-1:0] scale_valid;
   reg [RES_ROWS_PER_BEAT-1:0] row_valid;
-  reg [PRS_SLICE_GROUPS-1:0] group_valid;
+  // Five-trit checks read the group of each byte's first trit only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [PRS_GPB_5T-1:0] group_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   integer i;
 
   always @(*) begin
     for (i = 0; i < SCALES_PER_BEAT; i = i + 1) begin
-      scale_valid[i] = (i < scales_s1);
+      scale_valid[i] = (i < scale_count);
     end
     for (i = 0; i < RES_ROWS_PER_BEAT; i = i + 1) begin
-      row_valid[i] = (i < res_rows_s1);
+      row_valid[i] = (i < res_rows);
     end
-    for (i = 0; i < PRS_SLICE_GROUPS; i = i + 1) begin
-      group_valid[i] = (i < groups_s1);
+    for (i = 0; i < PRS_GPB_5T; i = i + 1) begin
+      group_valid[i] = (i < weight_groups);
     end
   end
 
-  wire [PRS_LROW_W-1:0] groups;
-  wire [PRS_BEAT_BYTES-1:0] weight_bad;
+  // Two-bit code 11 and five-trit bytes 243 to 255 are illegal. A five-trit
+  // byte is checked when its first trit belongs to a group of the part.
+  wire [PRS_BEAT_BYTES-1:0] bad_2bit;
+  wire [PRS_BEAT_BYTES-1:0] bad_5t;
   wire [PRS_BEAT_BYTES-1:0] meta_bad;
   wire [PRS_BEAT_BYTES-1:0] meta_nan;
+  genvar b;
 
-  prs_dec_unpack u_unpack (
-      .beat       (data_s1),
-      .pack       (pack_s1),
-      .group_valid(group_valid),
-      .groups     (groups),
-      .bad_byte   (weight_bad)
-  );
+  generate
+    for (b = 0; b < PRS_BEAT_BYTES; b = b + 1) begin : g_code
+      wire [7:0] code = head_data[8*b+:8];
+      wire two_bit_bad = (code[1:0] == 2'b11) || (code[3:2] == 2'b11) ||
+                         (code[5:4] == 2'b11) || (code[7:6] == 2'b11);
+      assign bad_2bit[b] = group_valid[b] && two_bit_bad;
+      assign bad_5t[b]   = group_valid[(5*b)/4] && (code >= 8'd243);
+    end
+  endgenerate
 
   prs_dec_meta #(
       .BUILD_R(BUILD_R)
   ) u_meta (
-      .beat       (data_s1),
-      .is_scale   (part_s1 == PART_SCALE),
-      .is_resid   (part_s1 == PART_RESID),
+      .beat       (head_data),
+      .is_scale   (part == PART_SCALE),
+      .is_resid   (part == PART_RESID),
       .scale_valid(scale_valid),
       .row_valid  (row_valid),
       .bad_byte   (meta_bad),
       .nan_byte   (meta_nan)
   );
 
-  wire [ADDR_W-1:0] job_addr_s1 = job_info[slot_s1][PRS_JI_W_ADDR+:ADDR_W];
-  wire [LEN_W-1:0] job_len_s1 = job_info[slot_s1][PRS_JI_W_LEN+:LEN_W];
-  wire [ADDR_W-1:0] short_loc = job_addr_s1 + {{(ADDR_W - LEN_W) {1'b0}}, job_len_s1};
-  wire [ADDR_W-1:0] long_loc = addr_s1 + BEAT_STRIDE;
+  wire [PRS_BEAT_BYTES-1:0] weight_bad = (cur_pack == PRS_PACK_2BIT) ? bad_2bit :
+                                         (cur_pack == PRS_PACK_5T) ? bad_5t : {PRS_BEAT_BYTES{1'b0}};
+  wire [PRS_BEAT_BYTES-1:0] bad = (part == PART_WEIGHT) ? weight_bad : meta_bad;
+  wire resp_err = head_resp[1];
+  wire short_now = head_last && !layout_end;
+  wire long_now = layout_end && !head_last;
+  wire error_now = first_sub && (resp_err || (|bad) || short_now || long_now);
 
-  // STAGE 2, COMMIT OR REPORT
-  reg [PRS_LROW_W-1:0] data_s2;
-  reg resp_err_s2;
-  reg [1:0] part_s2;
-  reg [ADDR_W-1:0] addr_s2;
-  reg slot_s2;
-  reg tile_end_s2;
-  reg short_s2;
-  reg long_s2;
-  reg [ADDR_W-1:0] length_loc_s2;
-  reg [PRS_BEAT_BYTES-1:0] bad_s2;
-  reg [PRS_BEAT_BYTES-1:0] nan_s2;
-  reg [1:0] pack_s2;
-  reg weight_first_s2;
-  reg [6:0] group_count_s2;
-  reg packed_s2;
-  reg [8:0] rows_s2;
-
-  wire sc_in_ready;
-  wire of_in_ready;
-  wire rs_in_ready;
-  wire gb_in_ready;
-
-  reg dest_ready;
-
-  always @(*) begin
-    case (part_s2)
-      PART_SCALE: dest_ready = sc_in_ready;
-      PART_OFFSET: dest_ready = of_in_ready;
-      PART_RESID: dest_ready = rs_in_ready;
-      default: dest_ready = gb_in_ready;
-    endcase
-  end
-
-  assign error_s2 = resp_err_s2 || (|bad_s2) || short_s2 || long_s2;
-
-  wire advance2 = !valid_s2 || error_s2 || dest_ready;
-  assign advance1 = !valid_s1 || advance2;
-
-  wire commit = valid_s2 && !error_s2 && !stopped;
-  wire report = valid_s2 && !stopped && (error_s2 || (tile_end_s2 && dest_ready));
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s2 <= 1'b0;
-    end else if (prs_seq_flush || (valid_s2 && error_s2)) begin
-      valid_s2 <= 1'b0;
-    end else if (advance2) begin
-      valid_s2 <= valid_s1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (advance2 && valid_s1) begin
-      data_s2 <= (part_s1 == PART_WEIGHT) ? groups : {{(PRS_LROW_W - PRS_BEAT_W) {1'b0}}, data_s1};
-      resp_err_s2 <= resp_err_s1;
-      part_s2 <= part_s1;
-      addr_s2 <= addr_s1;
-      slot_s2 <= slot_s1;
-      tile_end_s2 <= tile_end_s1;
-      short_s2 <= last_s1 && !layout_end_s1;
-      long_s2 <= layout_end_s1 && !last_s1;
-      length_loc_s2 <= last_s1 ? short_loc : long_loc;
-      bad_s2 <= (part_s1 == PART_WEIGHT) ? weight_bad : meta_bad;
-      nan_s2 <= meta_nan;
-      pack_s2 <= pack_s1;
-      weight_first_s2 <= weight_first_s1;
-      group_count_s2 <= group_count_s1;
-      packed_s2 <= packed_s1;
-      rows_s2 <= rows_s1;
-    end
-  end
+  wire [LEN_W-1:0] job_len = job_info[cur_slot][PRS_JI_W_LEN+:LEN_W];
+  wire [ADDR_W-1:0] short_loc = job_addr + {{(ADDR_W - LEN_W) {1'b0}}, job_len};
+  wire [ADDR_W-1:0] long_loc = beat_addr + BEAT_STRIDE;
 
   // FIRST FLAGGED BYTE
   function automatic [5:0] first_byte(input [PRS_BEAT_BYTES-1:0] flags);
@@ -469,31 +434,34 @@ module prs_dec #(
     end
   endfunction
 
-  wire [5:0] bad_index = first_byte(bad_s2);
+  wire [5:0] bad_index = first_byte(bad);
   reg [7:0] error_code;
   reg [ADDR_W-1:0] error_loc;
 
   always @(*) begin
     error_code = PRS_ERR_NONE;
     error_loc  = {ADDR_W{1'b0}};
-    if (resp_err_s2) begin
+    if (resp_err) begin
       error_code = PRS_ERR_W_READ;
-      error_loc  = addr_s2;
-    end else if (|bad_s2) begin
-      error_loc = {addr_s2[ADDR_W-1:6], bad_index};
-      case (part_s2)
+      error_loc  = beat_addr;
+    end else if (|bad) begin
+      error_loc = {beat_addr[ADDR_W-1:6], bad_index};
+      case (part)
         PART_WEIGHT: error_code = PRS_ERR_W_CODE;
         PART_SCALE: error_code = PRS_ERR_W_SCALE;
-        default: error_code = nan_s2[bad_index] ? PRS_ERR_W_RES_NAN : PRS_ERR_W_RES_INDEX;
+        default: error_code = meta_nan[bad_index] ? PRS_ERR_W_RES_NAN : PRS_ERR_W_RES_INDEX;
       endcase
-    end else if (short_s2) begin
+    end else if (short_now) begin
       error_code = PRS_ERR_W_SHORT;
-      error_loc  = length_loc_s2;
-    end else if (long_s2) begin
+      error_loc  = short_loc;
+    end else if (long_now) begin
       error_code = PRS_ERR_W_LONG;
-      error_loc  = length_loc_s2;
+      error_loc  = long_loc;
     end
   end
+
+  assign commit = go && !error_now;
+  wire report = go && (error_now || (tile_end && last_sub));
 
   // STATUS
   always @(posedge clk or negedge rst_n) begin
@@ -504,30 +472,25 @@ module prs_dec #(
       prs_dec_st_loc   <= {ADDR_W{1'b0}};
       stopped          <= 1'b0;
       draining         <= 1'b0;
-      cut_short        <= 1'b0;
     end else if (prs_seq_flush) begin
       prs_dec_st_valid <= 1'b0;
       stopped          <= 1'b0;
       draining         <= 1'b0;
-      cut_short        <= 1'b0;
     end else begin
       prs_dec_st_valid <= report;
       if (report) begin
-        prs_dec_st_slot <= slot_s2;
-        prs_dec_st_code <= error_code;
-        prs_dec_st_loc  <= error_loc;
+        prs_dec_st_slot <= cur_slot;
+        prs_dec_st_code <= error_now ? error_code : PRS_ERR_NONE;
+        prs_dec_st_loc  <= error_now ? error_loc : {ADDR_W{1'b0}};
       end
-      if (valid_s2 && error_s2 && !stopped) begin
+      if (go && error_now) begin
         stopped <= 1'b1;
       end
-      if (beat_take && prs_wf_last && !layout_end) begin
-        cut_short <= 1'b1;
-      end
-      if (valid_s2 && error_s2 && !stopped && (error_code != PRS_ERR_W_LONG)) begin
-        draining <= 1'b0;
-      end else if (beat_take && layout_end && !prs_wf_last) begin
+      // Beats past a long layout are read up to the job's last. With sub-beats
+      // the beat found long is still on the input and is read the same way.
+      if (go && error_now && (error_code == PRS_ERR_W_LONG)) begin
         draining <= 1'b1;
-      end else if (draining && prs_wf_valid && prs_wf_last) begin
+      end else if (draining && head_valid && head_last) begin
         draining <= 1'b0;
       end
     end
@@ -537,17 +500,15 @@ module prs_dec #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] sc_count;  // checker tap
 
-  prs_fifo #(
-      .WIDTH(PRS_BEAT_W),
-      .DEPTH(2),
-      .CNT_W(2)
-  ) u_sc_fifo (
+  prs_dec_beat_buf #(
+      .DEPTH(META_DEPTH)
+  ) u_sc_buf (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (prs_seq_flush),
-      .in_valid (commit && (part_s2 == PART_SCALE)),
+      .in_valid (commit && (part == PART_SCALE)),
       .in_ready (sc_in_ready),
-      .in_data  (data_s2[PRS_BEAT_W-1:0]),
+      .in_data  (head_data),
       .out_valid(prs_dec_sc_valid),
       .out_ready(prs_dq_sc_ready),
       .out_data (prs_dec_sc_data),
@@ -560,34 +521,30 @@ module prs_dec #(
 
   generate
     if (BUILD_R != 0) begin : g_cor
-      prs_fifo #(
-          .WIDTH(PRS_BEAT_W),
-          .DEPTH(2),
-          .CNT_W(2)
-      ) u_of_fifo (
+      prs_dec_beat_buf #(
+          .DEPTH(META_DEPTH)
+      ) u_of_buf (
           .clk      (clk),
           .rst_n    (rst_n),
           .clear    (prs_seq_flush),
-          .in_valid (commit && (part_s2 == PART_OFFSET)),
+          .in_valid (commit && (part == PART_OFFSET)),
           .in_ready (of_in_ready),
-          .in_data  (data_s2[PRS_BEAT_W-1:0]),
+          .in_data  (head_data),
           .out_valid(prs_dec_of_valid),
           .out_ready(prs_cor_of_ready),
           .out_data (prs_dec_of_data),
           .count    (of_count)
       );
 
-      prs_fifo #(
-          .WIDTH(PRS_BEAT_W),
-          .DEPTH(2),
-          .CNT_W(2)
-      ) u_rs_fifo (
+      prs_dec_beat_buf #(
+          .DEPTH(META_DEPTH)
+      ) u_rs_buf (
           .clk      (clk),
           .rst_n    (rst_n),
           .clear    (prs_seq_flush),
-          .in_valid (commit && (part_s2 == PART_RESID)),
+          .in_valid (commit && (part == PART_RESID)),
           .in_ready (rs_in_ready),
-          .in_data  (data_s2[PRS_BEAT_W-1:0]),
+          .in_data  (head_data),
           .out_valid(prs_dec_rs_valid),
           .out_ready(prs_cor_rs_ready),
           .out_data (prs_dec_rs_data),
@@ -606,35 +563,46 @@ module prs_dec #(
   endgenerate
 
   // LANE ROWS
+  wire [SUB_W-1:0] sub_beat = head_data[SUB_W*sub_index+:SUB_W];
+  wire [LANES*PRS_GROUP_W-1:0] sub_decoded;
+
+  prs_dec_unpack #(
+      .LANES(LANES)
+  ) u_unpack (
+      .sub_beat(sub_beat),
+      .pack    (cur_pack),
+      .groups  (sub_decoded)
+  );
+
   // The tile-end tag and the occupancy counts are read by the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   wire lr_tile_end;
-  wire [2:0] gb_beats;
-  wire gb_in_tile;
-  wire gb_head_first;
-  wire [1:0] lr_count;
+  wire [8:0] gb_count;
+  wire [1:0] gb_tiles;
+  wire [1:0] gb_sub_row;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  prs_dec_gearbox u_gearbox (
+  prs_dec_gearbox #(
+      .LANES(LANES)
+  ) u_gearbox (
       .clk           (clk),
       .rst_n         (rst_n),
       .clear         (prs_seq_flush),
-      .in_valid      (commit && (part_s2 == PART_WEIGHT)),
+      .in_push       (commit && (part == PART_WEIGHT)),
       .in_ready      (gb_in_ready),
-      .in_groups     (data_s2),
-      .in_first      (weight_first_s2),
-      .in_pack       (pack_s2),
-      .in_group_count(group_count_s2),
-      .in_packed     (packed_s2),
-      .in_rows       (rows_s2),
+      .in_groups     (sub_decoded),
+      .in_count      (sub_count),
+      .in_first      (cur_weight_first && first_sub),
+      .in_group_count(cur_group_count),
+      .in_packed     (cur_packed),
+      .in_rows       (cur_rows),
       .lr_valid      (prs_dec_lr_valid),
       .lr_ready      (prs_lut_lr_ready),
       .lr_data       (prs_dec_lr_data),
       .lr_tile_end   (lr_tile_end),
-      .beat_count    (gb_beats),
-      .in_tile       (gb_in_tile),
-      .head_first    (gb_head_first),
-      .out_count     (lr_count)
+      .queue_count   (gb_count),
+      .tile_count    (gb_tiles),
+      .sub_row       (gb_sub_row)
   );
 
 endmodule

@@ -1,13 +1,15 @@
-// Gearbox from decoded weight beats to lane rows.
-module prs_dec_gearbox (
+// Gearbox from decoded sub-beats to lane rows, one sub-row of LANES lanes per cycle.
+module prs_dec_gearbox #(
+    parameter integer LANES = 96
+) (
     clk,
     rst_n,
     clear,
-    in_valid,
+    in_push,
     in_ready,
     in_groups,
+    in_count,
     in_first,
-    in_pack,
     in_group_count,
     in_packed,
     in_rows,
@@ -15,299 +17,253 @@ module prs_dec_gearbox (
     lr_ready,
     lr_data,
     lr_tile_end,
-    beat_count,
-    in_tile,
-    head_first,
-    out_count
+    queue_count,
+    tile_count,
+    sub_row
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared constants, few used here
   `include "prs_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  localparam integer GW = PRS_GROUP_W;
+  localparam integer SUBS = PRS_SLICE_GROUPS / LANES;
+  localparam integer CAP = 2 * LANES;  // groups held
+  localparam integer CNT_W = 9;
+  localparam integer RUNS = (LANES == PRS_SLICE_GROUPS) ? 3 : 2;  // lane thirds one sub-row meets
+  localparam integer SUB_LANES = LANES * GW;
+  localparam [1:0] LAST_SUB = SUBS[1:0] - 2'd1;
+
   input wire clk;
   input wire rst_n;
   input wire clear;
-  input wire in_valid;
+  input wire in_push;
   output wire in_ready;
-  input wire [PRS_LROW_W-1:0] in_groups;
-  input wire in_first;  // first weight beat of a tile
-  input wire [1:0] in_pack;
-  input wire [6:0] in_group_count;  // G of the tile
+  input wire [SUB_LANES-1:0] in_groups;  // groups 0 to in_count - 1 are valid
+  input wire [CNT_W-1:0] in_count;
+  input wire in_first;  // first push of a tile, carries its shape
+  input wire [6:0] in_group_count;
   input wire in_packed;
   input wire [8:0] in_rows;
-  output wire lr_valid;
+  output reg lr_valid;
   input wire lr_ready;
   output wire [PRS_LROW_W-1:0] lr_data;
-  output wire lr_tile_end;  // last lane row of a tile
-  output reg [2:0] beat_count;
-  output reg in_tile;
-  output wire head_first;  // head beat opens a tile
-  output wire [1:0] out_count;
+  output reg lr_tile_end;  // last lane row of a tile
+  output reg [CNT_W-1:0] queue_count;
+  output reg [1:0] tile_count;
+  output reg [1:0] sub_row;
 
-  localparam integer DEPTH = 4;
-  localparam [2:0] DEPTH_COUNT = 3'd4;
-  localparam integer GW = PRS_GROUP_W;
-  localparam integer WINDOW_GROUPS = 2 * PRS_SLICE_GROUPS;  // 192
-  localparam integer VIEW_GROUPS = 127;  // groups 0..126 after the coarse offset
-  localparam integer COARSE_GROUPS = 47;  // 32 lanes plus a fine shift of up to 15
-  localparam integer THIRDS = 3;
+  // TILE SHAPES
+  reg [6:0] shape_groups[0:1];
+  reg shape_packed[0:1];
+  reg [8:0] shape_rows[0:1];
+  reg shape_wr;
+  reg shape_rd;
+  reg in_tile;  // rows_left holds the head tile
+  reg [8:0] rows_left;
 
-  // BEAT STORE
-  reg  [PRS_LROW_W-1:0] beat_mem                    [0:DEPTH-1];
-  reg  [           1:0] pack_mem                    [0:DEPTH-1];
-  reg  [           6:0] group_mem                   [0:DEPTH-1];
-  reg  [           6:0] group2_mem                  [0:DEPTH-1];
-  reg  [           6:0] need_mem                    [0:DEPTH-1];
-  reg                   packed_mem                  [0:DEPTH-1];
-  reg  [           8:0] rows_mem                    [0:DEPTH-1];
-  reg                   first_mem                   [0:DEPTH-1];
-
-  reg  [           1:0] wr_ptr;
-  reg  [           1:0] rd_ptr;
-
-  // EXTRACTION STATE
-  reg  [           8:0] rows_left;
-  reg  [           6:0] offset;
-
-  wire                  push = in_valid && in_ready;
-
-  assign in_ready = (beat_count != DEPTH_COUNT);
-
-  always @(posedge clk) begin
-    if (push) begin
-      beat_mem[wr_ptr] <= in_groups;
-      pack_mem[wr_ptr] <= in_pack;
-      group_mem[wr_ptr] <= in_group_count;
-      group2_mem[wr_ptr] <= {in_group_count[5:0], 1'b0};
-      need_mem[wr_ptr] <= in_packed ? in_group_count + {in_group_count[5:0], 1'b0} : in_group_count;
-      packed_mem[wr_ptr] <= in_packed;
-      rows_mem[wr_ptr] <= in_rows;
-      first_mem[wr_ptr] <= in_first;
-    end
-  end
-
-  // HEAD TILE PARAMETERS
-  assign head_first = first_mem[rd_ptr];
-
-  wire [1:0] head_pack = pack_mem[rd_ptr];
-  wire [6:0] head_groups = group_mem[rd_ptr];
-  wire [6:0] head_groups2 = group2_mem[rd_ptr];
-  wire [6:0] head_need = need_mem[rd_ptr];
-  wire head_packed = packed_mem[rd_ptr];
-  wire [8:0] rows_now = in_tile ? rows_left : rows_mem[rd_ptr];
-
-  reg [7:0] beat_groups;
-  reg [7:0] beat_groups2;
-
-  always @(*) begin
-    case (head_pack)
-      PRS_PACK_2BIT: begin
-        beat_groups  = 8'd64;
-        beat_groups2 = 8'd128;
-      end
-      PRS_PACK_5T: begin
-        beat_groups  = 8'd80;
-        beat_groups2 = 8'd160;
-      end
-      default: begin
-        beat_groups  = 8'd96;
-        beat_groups2 = 8'd192;
-      end
-    endcase
-  end
-
-  // NEXT LANE ROW
+  wire head_valid = (tile_count != 2'd0);
+  wire [6:0] head_groups = shape_groups[shape_rd];
+  wire head_packed = shape_packed[shape_rd];
+  wire [8:0] rows_now = in_tile ? rows_left : shape_rows[shape_rd];
   wire [1:0] lr_rows = !head_packed ? 2'd1 : (rows_now >= 9'd3) ? 2'd3 : rows_now[1:0];
-  wire [6:0] need = !head_packed ? head_groups :
-                    (lr_rows == 2'd3) ? head_need :
-                    (lr_rows == 2'd2) ? head_groups2 : head_groups;
-  wire [7:0] end_pos = {1'b0, offset} + {1'b0, need};
   wire tile_done = (rows_now == {7'd0, lr_rows});
-  wire [1:0] beats_needed = (end_pos > beat_groups2) ? 2'd3 : (end_pos > beat_groups) ? 2'd2 : 2'd1;
-  wire [1:0] beats_whole = (end_pos >= beat_groups2) ? 2'd2 : (end_pos >= beat_groups) ? 2'd1 : 2'd0;
-  wire [1:0] beats_freed = tile_done ? beats_needed : beats_whole;
-  wire [6:0] past_two = end_pos[6:0] - beat_groups2[6:0];
-  wire [6:0] past_one = end_pos[6:0] - beat_groups[6:0];
-  wire [6:0] offset_after = (beats_whole == 2'd2) ? past_two :
-                            (beats_whole == 2'd1) ? past_one : end_pos[6:0];
+  wire [1:0] sub_index = (SUBS == 1) ? 2'd0 : sub_row;
+  wire row_last = (sub_index == LAST_SUB);
 
-  reg g1_valid;
-  reg g2_valid;
-  wire out_ready;
-  wire advance2 = !g2_valid || out_ready;
-  wire advance1 = !g1_valid || advance2;
-  wire fire = advance1 && (beat_count >= {1'b0, beats_needed});
-  wire [2:0] freed = fire ? {1'b0, beats_freed} : 3'd0;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_ptr     <= 2'd0;
-      rd_ptr     <= 2'd0;
-      beat_count <= 3'd0;
-      in_tile    <= 1'b0;
-      rows_left  <= 9'd0;
-      offset     <= 7'd0;
-    end else if (clear) begin
-      wr_ptr     <= 2'd0;
-      rd_ptr     <= 2'd0;
-      beat_count <= 3'd0;
-      in_tile    <= 1'b0;
-      rows_left  <= 9'd0;
-      offset     <= 7'd0;
-    end else begin
-      if (push) begin
-        wr_ptr <= wr_ptr + 2'd1;
-      end
-      rd_ptr     <= rd_ptr + freed[1:0];
-      beat_count <= beat_count + {2'd0, push} - freed;
-      if (fire) begin
-        in_tile   <= !tile_done;
-        rows_left <= rows_now - {7'd0, lr_rows};
-        offset    <= tile_done ? 7'd0 : offset_after;
-      end
-    end
-  end
-
-  // WINDOW OF THREE BEATS
-  wire [PRS_LROW_W-1:0] entry0 = beat_mem[rd_ptr];
-  wire [PRS_LROW_W-1:0] entry1 = beat_mem[rd_ptr+2'd1];
-  wire [64*GW-1:0] entry2 = beat_mem[rd_ptr+2'd2][64*GW-1:0];
-  reg [WINDOW_GROUPS*GW-1:0] window;
+  // SUB-ROW LAYOUT
+  // Each lane third of the sub-row takes the next groups of the queue, so
+  // third r reads the queue shifted by the empty lanes of the thirds before it.
+  wire [7:0] window = LANES[7:0] * {6'd0, sub_index};
+  reg [7:0] need;
+  reg [7:0] skip[0:RUNS-1];
+  integer r;
+  reg [7:0] third;
+  reg [8:0] ahead;
+  reg [8:0] reach;
+  reg [7:0] low;
+  reg [7:0] high;
+  reg [7:0] used;
+  reg [7:0] empty;
 
   always @(*) begin
-    case (head_pack)
-      PRS_PACK_2BIT: window = {entry2[64*GW-1:0], entry1[64*GW-1:0], entry0[64*GW-1:0]};
-      PRS_PACK_5T: window = {entry2[32*GW-1:0], entry1[80*GW-1:0], entry0[80*GW-1:0]};
-      default: window = {entry1, entry0};
-    endcase
-  end
-
-  // COARSE OFFSET, STEPS OF 64 AND 32 GROUPS
-  // Every shifter stage is written full width, and the next stage reads only the groups it needs.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [WINDOW_GROUPS*GW-1:0] step64 = offset[6] ? {{64 * GW{1'b0}}, window[WINDOW_GROUPS*GW-1:64*GW]} : window;
-  wire [WINDOW_GROUPS*GW-1:0] step32 = offset[5] ? {{32 * GW{1'b0}}, step64[WINDOW_GROUPS*GW-1:32*GW]} : step64;
-
-  // THIRD OFFSETS AND LANE MASK
-  wire [6:0] third1_base = head_packed ? head_groups : 7'd32;
-  wire [6:0] third2_base = head_packed ? head_groups2 : 7'd64;
-  wire [3*7-1:0] amounts = {
-    {2'd0, offset[4:0]} + third2_base, {2'd0, offset[4:0]} + third1_base, {2'd0, offset[4:0]}
-  };
-  reg [PRS_SLICE_GROUPS-1:0] lane_mask;
-  integer lane;
-
-  always @(*) begin
-    for (lane = 0; lane < PRS_SLICE_GROUPS; lane = lane + 1) begin
-      if (head_packed) begin
-        lane_mask[lane] = ((lane % 32) < head_groups) && ((lane / 32) < lr_rows);
+    need  = 8'd0;
+    empty = 8'd0;
+    for (r = 0; r < RUNS; r = r + 1) begin
+      skip[r] = empty;
+      third   = {5'd0, window[7:5]} + r[7:0];
+      ahead   = {1'b0, window} - {1'b0, third[2:0], 5'd0};
+      low     = ahead[8] ? 8'd0 : ahead[7:0];
+      reach   = {1'b0, window} + LANES[8:0] - {1'b0, third[2:0], 5'd0};
+      high    = reach[8] ? 8'd0 : (reach > 9'd32) ? 8'd32 : reach[7:0];
+      if (third >= 8'd3 || high <= low) begin
+        used = 8'd0;
+        high = low;
+      end else if (third >= {6'd0, lr_rows} || {1'b0, head_groups} <= low) begin
+        used = 8'd0;
+      end else if ({1'b0, head_groups} < high) begin
+        used = {1'b0, head_groups} - low;
       end else begin
-        lane_mask[lane] = (lane < head_groups);
+        used = high - low;
       end
+      need  = need + used;
+      empty = empty + (high - low) - used;
+    end
+    if (!head_packed) begin
+      need = ({1'b0, head_groups} <= window) ? 8'd0 :
+             ({1'b0, head_groups} - window > LANES[7:0]) ? LANES[7:0] : {1'b0, head_groups} - window;
     end
   end
 
-  // STAGE 1
-  reg [VIEW_GROUPS*GW-1:0] view_s1;
-  reg [3*7-1:0] amounts_s1;
-  reg [PRS_SLICE_GROUPS-1:0] mask_s1;
-  reg tile_end_s1;
+  // QUEUE
+  reg [CAP*GW-1:0] queue;
+  wire can_fire = head_valid && ({1'b0, need} <= queue_count);
+  wire fire = can_fire && (!lr_valid || lr_ready);
+  wire [CNT_W-1:0] pop = fire ? {1'b0, need} : {CNT_W{1'b0}};
+  wire [CNT_W-1:0] kept = queue_count - pop;
 
-  // The wide stage registers load on every advance, so the extract decision only drives the valid bits.
-  always @(posedge clk) begin
-    if (advance1) begin
-      view_s1     <= step32[VIEW_GROUPS*GW-1:0];
-      amounts_s1  <= amounts;
-      mask_s1     <= lane_mask;
-      tile_end_s1 <= tile_done;
+  // The room test uses the pop of this cycle, so a beat that refills what a
+  // lane row takes is accepted in the same cycle. in_ready then follows
+  // lr_ready through a few gates.
+  wire room_now = (queue_count + in_count <= CAP[CNT_W-1:0]);
+  wire room_after = can_fire && (queue_count - {1'b0, need} + in_count <= CAP[CNT_W-1:0]);
+  wire shape_room = !in_first || (tile_count != 2'd2);
+
+  assign in_ready = shape_room && (room_now || (room_after && (!lr_valid || lr_ready)));
+
+  wire [CAP*GW-1:0] popped = queue >> (GW * pop);
+  wire [CAP*GW-1:0] placed = {{(CAP - LANES) * GW{1'b0}}, in_groups} << (GW * kept);
+  wire [CAP-1:0] keep_mask = ~({CAP{1'b1}} << kept);
+  reg [CAP*GW-1:0] queue_next;
+  integer g;
+
+  always @(*) begin
+    for (g = 0; g < CAP; g = g + 1) begin
+      queue_next[GW*g+:GW] = keep_mask[g] ? popped[GW*g+:GW] : placed[GW*g+:GW];
     end
   end
-
-  // STAGE 2, COARSE SHIFT PER THIRD IN STEPS OF 64, 32 AND 16
-  localparam integer PAD_GROUPS = 192;
-  wire [PAD_GROUPS*GW-1:0] view_pad = {{(PAD_GROUPS - VIEW_GROUPS) * GW{1'b0}}, view_s1};
-  wire [THIRDS*COARSE_GROUPS*GW-1:0] coarse;
-
-  genvar t;
-  generate
-    for (t = 0; t < THIRDS; t = t + 1) begin : g_coarse
-      wire [2:0] amount = amounts_s1[7*t+4+:3];
-      wire [PAD_GROUPS*GW-1:0] by64 = amount[2] ? {{64 * GW{1'b0}}, view_pad[PAD_GROUPS*GW-1:64*GW]} : view_pad;
-      wire [PAD_GROUPS*GW-1:0] by32 = amount[1] ? {{32 * GW{1'b0}}, by64[PAD_GROUPS*GW-1:32*GW]} : by64;
-      wire [PAD_GROUPS*GW-1:0] by16 = amount[0] ? {{16 * GW{1'b0}}, by32[PAD_GROUPS*GW-1:16*GW]} : by32;
-      assign coarse[COARSE_GROUPS*GW*t+:COARSE_GROUPS*GW] = by16[COARSE_GROUPS*GW-1:0];
-    end
-  endgenerate
-
-  reg [THIRDS*COARSE_GROUPS*GW-1:0] coarse_s2;
-  reg [THIRDS*4-1:0] fine_s2;
-  reg [PRS_SLICE_GROUPS-1:0] mask_s2;
-  reg tile_end_s2;
 
   always @(posedge clk) begin
-    if (advance2) begin
-      coarse_s2   <= coarse;
-      fine_s2     <= {amounts_s1[17:14], amounts_s1[10:7], amounts_s1[3:0]};
-      mask_s2     <= mask_s1;
-      tile_end_s2 <= tile_end_s1;
-    end
+    queue <= queue_next;
   end
+
+  // CONTROL
+  wire shape_pop = fire && row_last && tile_done;
+  wire shape_push = in_push && in_first;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      g1_valid <= 1'b0;
-      g2_valid <= 1'b0;
+      queue_count <= {CNT_W{1'b0}};
+      tile_count  <= 2'd0;
+      shape_wr    <= 1'b0;
+      shape_rd    <= 1'b0;
+      in_tile     <= 1'b0;
+      rows_left   <= 9'd0;
+      sub_row     <= 2'd0;
+      lr_valid    <= 1'b0;
+      lr_tile_end <= 1'b0;
     end else if (clear) begin
-      g1_valid <= 1'b0;
-      g2_valid <= 1'b0;
+      queue_count <= {CNT_W{1'b0}};
+      tile_count  <= 2'd0;
+      shape_wr    <= 1'b0;
+      shape_rd    <= 1'b0;
+      in_tile     <= 1'b0;
+      rows_left   <= 9'd0;
+      sub_row     <= 2'd0;
+      lr_valid    <= 1'b0;
+      lr_tile_end <= 1'b0;
     end else begin
-      if (advance1) begin
-        g1_valid <= fire;
+      queue_count <= kept + (in_push ? in_count : {CNT_W{1'b0}});
+      tile_count  <= tile_count + {1'b0, shape_push} - {1'b0, shape_pop};
+      if (shape_push) begin
+        shape_wr <= !shape_wr;
       end
-      if (advance2) begin
-        g2_valid <= g1_valid;
+      if (shape_pop) begin
+        shape_rd <= !shape_rd;
+      end
+      if (fire) begin
+        sub_row <= row_last ? 2'd0 : sub_index + 2'd1;
+      end
+      if (fire && row_last) begin
+        in_tile     <= !tile_done;
+        rows_left   <= rows_now - {7'd0, lr_rows};
+        lr_tile_end <= tile_done;
+      end
+      if (fire && row_last) begin
+        lr_valid <= 1'b1;
+      end else if (lr_ready) begin
+        lr_valid <= 1'b0;
       end
     end
   end
 
-  // STAGE 3, FINE SHIFT IN STEPS OF 8, 4, 2 AND 1, THEN MASK
-  wire [PRS_LROW_W-1:0] lane_row;
+  always @(posedge clk) begin
+    if (shape_push) begin
+      shape_groups[shape_wr] <= in_group_count;
+      shape_packed[shape_wr] <= in_packed;
+      shape_rows[shape_wr]   <= in_rows;
+    end
+  end
 
+  // LANE PLACEMENT
+  wire [SUB_LANES-1:0] head = queue[SUB_LANES-1:0];
+  wire [RUNS*SUB_LANES-1:0] shifted;
+  reg [SUB_LANES-1:0] lanes;
+  integer lane;
+  reg [7:0] place;
+  reg [7:0] run;
+
+  genvar k;
   generate
-    for (t = 0; t < THIRDS; t = t + 1) begin : g_fine
-      localparam integer CW = COARSE_GROUPS * GW;
-      wire [3:0] amount = fine_s2[4*t+:4];
-      wire [CW-1:0] src = coarse_s2[CW*t+:CW];
-      wire [CW-1:0] by8 = amount[3] ? {{8 * GW{1'b0}}, src[CW-1:8*GW]} : src;
-      wire [CW-1:0] by4 = amount[2] ? {{4 * GW{1'b0}}, by8[CW-1:4*GW]} : by8;
-      wire [CW-1:0] by2 = amount[1] ? {{2 * GW{1'b0}}, by4[CW-1:2*GW]} : by4;
-      wire [CW-1:0] by1 = amount[0] ? {{GW{1'b0}}, by2[CW-1:GW]} : by2;
-      genvar g;
-      for (g = 0; g < 32; g = g + 1) begin : g_lane
-        assign lane_row[GW*(32*t+g)+:GW] = mask_s2[32*t+g] ? by1[GW*g+:GW] : {GW{1'b0}};
-      end
+    for (k = 0; k < RUNS; k = k + 1) begin : g_run
+      assign shifted[SUB_LANES*k+:SUB_LANES] = head << (GW * skip[k]);
     end
   endgenerate
 
-  /* verilator lint_on UNUSEDSIGNAL */
+  always @(*) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      place = window + lane[7:0];
+      run   = {5'd0, place[7:5]} - {5'd0, window[7:5]};
+      if (!head_packed) begin
+        lanes[GW*lane+:GW] = (place < {1'b0, head_groups}) ? head[GW*lane+:GW] : {GW{1'b0}};
+      end else if (({3'd0, place[4:0]} < {1'b0, head_groups}) && (place[7:5] < {1'b0, lr_rows})) begin
+        lanes[GW*lane+:GW] = shifted[SUB_LANES*run+GW*lane+:GW];
+      end else begin
+        lanes[GW*lane+:GW] = {GW{1'b0}};
+      end
+    end
+  end
 
-  // LANE ROW OUTPUT
-  prs_fifo #(
-      .WIDTH(PRS_LROW_W + 1),
-      .DEPTH(2),
-      .CNT_W(2)
-  ) u_out_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (clear),
-      .in_valid (g2_valid),
-      .in_ready (out_ready),
-      .in_data  ({tile_end_s2, lane_row}),
-      .out_valid(lr_valid),
-      .out_ready(lr_ready),
-      .out_data ({lr_tile_end, lr_data}),
-      .count    (out_count)
-  );
+  // LANE ROW
+  // Sub-rows after the first are written only while the row is not offered,
+  // so their enables do not depend on lr_ready and can gate the clock.
+  genvar s;
+  generate
+    for (s = 0; s < SUBS; s = s + 1) begin : g_sub
+      reg [SUB_LANES-1:0] part;
+
+      if (s == 0) begin : g_first
+        always @(posedge clk) begin
+          if (fire && (sub_index == 2'd0)) begin
+            part <= lanes;
+          end
+        end
+      end else begin : g_rest
+        wire gclk;
+
+        prs_clk_gate u_gate (
+            .clk (clk),
+            .en  (can_fire && (sub_index == s[1:0])),
+            .gclk(gclk)
+        );
+
+        always @(posedge gclk) begin
+          part <= lanes;
+        end
+      end
+
+      assign lr_data[SUB_LANES*s+:SUB_LANES] = part;
+    end
+  endgenerate
 
 endmodule

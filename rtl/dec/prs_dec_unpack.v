@@ -1,82 +1,73 @@
-// Weight beat decode into groups of four engine trits.
-module prs_dec_unpack (
-    beat,
+// Sub-beat decode into groups of four engine trits.
+module prs_dec_unpack #(
+    parameter integer LANES = 96
+) (
+    sub_beat,
     pack,
-    group_valid,
-    groups,
-    bad_byte
+    groups
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared constants, few used here
   `include "prs_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  input wire [PRS_BEAT_W-1:0] beat;
-  input wire [1:0] pack;
-  // Three-of-four has no illegal code, so only groups that start a checked code are read.
+  localparam integer SUBS = PRS_SLICE_GROUPS / LANES;
+  localparam integer SUB_W = PRS_BEAT_W / SUBS;
+  localparam integer SUB_BYTES = SUB_W / 8;
+  localparam integer GROUPS_2BIT = PRS_GPB_2BIT / SUBS;
+  localparam integer GROUPS_5T = PRS_GPB_5T / SUBS;
+  localparam integer WORDS = SUB_W / 64;
+  localparam integer OUT_W = LANES * PRS_GROUP_W;
+
+  // Bits 63:60 of each three-of-four word are ignored.
   /* verilator lint_off UNUSEDSIGNAL */
-  input wire [PRS_SLICE_GROUPS-1:0] group_valid;  // groups ahead of the part end
+  input wire [SUB_W-1:0] sub_beat;
   /* verilator lint_on UNUSEDSIGNAL */
-  output reg [PRS_LROW_W-1:0] groups;
-  output reg [PRS_BEAT_BYTES-1:0] bad_byte;
+  input wire [1:0] pack;
+  output reg [OUT_W-1:0] groups;
 
-  localparam integer TRITS_5T = PRS_GPB_5T * 4;
-
-  wire [PRS_LROW_W-1:0] groups_2bit;
-  wire [PRS_LROW_W-1:0] groups_5t;
-  wire [PRS_LROW_W-1:0] groups_3of4;
-  wire [PRS_BEAT_BYTES-1:0] bad_2bit;
-  wire [PRS_BEAT_BYTES-1:0] bad_5t;
+  wire [OUT_W-1:0] groups_2bit;
+  wire [OUT_W-1:0] groups_5t;
+  wire [OUT_W-1:0] groups_3of4;
 
   genvar p;
   genvar j;
   genvar q;
 
   // TWO-BIT
-  // Stream code c maps to trit c - 1: 00 to -1, 01 to 0, 10 to +1.
+  // Stream code c maps to trit c - 1: 00 to -1, 01 to 0, 10 to +1. Code 11
+  // is illegal, is caught by the beat check and decodes to zero here.
   generate
-    for (p = 0; p < PRS_GPB_2BIT; p = p + 1) begin : g_2bit
-      wire [3:0] illegal;
+    for (p = 0; p < GROUPS_2BIT; p = p + 1) begin : g_2bit
       for (j = 0; j < 4; j = j + 1) begin : g_trit
-        wire [1:0] code = beat[8*p+2*j+:2];
+        wire [1:0] code = sub_beat[8*p+2*j+:2];
         assign groups_2bit[8*p+2*j+:2] = (code == 2'b00) ? PRS_TRIT_NEG :
                                          (code == 2'b10) ? PRS_TRIT_POS : PRS_TRIT_ZERO;
-        assign illegal[j] = (code == 2'b11);
       end
-      assign bad_2bit[p] = group_valid[p] && (|illegal);
     end
-    assign groups_2bit[PRS_LROW_W-1:PRS_GPB_2BIT*PRS_GROUP_W] = {
-      (PRS_SLICE_GROUPS - PRS_GPB_2BIT) * PRS_GROUP_W{1'b0}
-    };
+    if (GROUPS_2BIT < LANES) begin : g_2bit_pad
+      assign groups_2bit[OUT_W-1:GROUPS_2BIT*PRS_GROUP_W] = {(OUT_W - GROUPS_2BIT * PRS_GROUP_W) {1'b0}};
+    end
   endgenerate
 
   // FIVE-TRIT
-  wire [TRITS_5T*2-1:0] trits_5t;
-
   generate
-    for (q = 0; q < PRS_BEAT_BYTES; q = q + 1) begin : g_5t
-      wire illegal;
-
-      prs_dec_5t_table u_table (
-          .code   (beat[8*q+:8]),
-          .trits  (trits_5t[10*q+:10]),
-          .illegal(illegal)
+    for (q = 0; q < SUB_BYTES; q = q + 1) begin : g_5t
+      prs_dec_5t u_digits (
+          .code (sub_beat[8*q+:8]),
+          .trits(groups_5t[10*q+:10])
       );
-
-      // A byte is checked when its first trit belongs to a group ahead of the part end.
-      assign bad_5t[q] = illegal && group_valid[(5*q)/4];
     end
-    assign groups_5t[PRS_GPB_5T*PRS_GROUP_W-1:0] = trits_5t;
-    assign groups_5t[PRS_LROW_W-1:PRS_GPB_5T*PRS_GROUP_W] = {
-      (PRS_SLICE_GROUPS - PRS_GPB_5T) * PRS_GROUP_W{1'b0}
-    };
+    if (GROUPS_5T < LANES) begin : g_5t_pad
+      assign groups_5t[OUT_W-1:GROUPS_5T*PRS_GROUP_W] = {(OUT_W - GROUPS_5T * PRS_GROUP_W) {1'b0}};
+    end
   endgenerate
 
   // THREE-OF-FOUR
   // Code bits 1:0 place the zero, and bit 2 + m signs the m-th nonzero trit.
   generate
-    for (p = 0; p < PRS_GPB_3OF4; p = p + 1) begin : g_3of4
-      wire [4:0] code = beat[64*(p/12)+5*(p%12)+:5];
+    for (p = 0; p < 12 * WORDS; p = p + 1) begin : g_3of4
+      wire [4:0] code = sub_beat[64*(p/12)+5*(p%12)+:5];
       for (j = 0; j < 4; j = j + 1) begin : g_trit
         wire is_zero = (code[1:0] == j[1:0]);
         wire sign;
@@ -96,18 +87,9 @@ module prs_dec_unpack (
   // PACKING SELECT
   always @(*) begin
     case (pack)
-      PRS_PACK_2BIT: begin
-        groups   = groups_2bit;
-        bad_byte = bad_2bit;
-      end
-      PRS_PACK_5T: begin
-        groups   = groups_5t;
-        bad_byte = bad_5t;
-      end
-      default: begin
-        groups   = groups_3of4;
-        bad_byte = {PRS_BEAT_BYTES{1'b0}};
-      end
+      PRS_PACK_2BIT: groups = groups_2bit;
+      PRS_PACK_5T: groups = groups_5t;
+      default: groups = groups_3of4;
     endcase
   end
 

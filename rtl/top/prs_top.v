@@ -371,7 +371,8 @@ module prs_top #(
   // WEIGHT DECODER
   prs_dec #(
       .BUILD_R(BUILD_R),
-      .ADDR_W (ADDR_W)
+      .ADDR_W (ADDR_W),
+      .LANES  (LANES)
   ) u_dec (
       .clk                 (clk),
       .rst_n               (rst_sync_n),
@@ -407,7 +408,8 @@ module prs_top #(
   // ACTIVATION UNIT
   prs_act #(
       .BUILD_R(BUILD_R),
-      .ADDR_W (ADDR_W)
+      .ADDR_W (ADDR_W),
+      .LANES  (LANES)
   ) u_act (
       .clk                 (clk),
       .rst_n               (rst_sync_n),
@@ -510,7 +512,8 @@ module prs_top #(
   // DEQUANTIZE AND WRITE-BACK
   prs_dq #(
       .BUILD_R(BUILD_R),
-      .ADDR_W (ADDR_W)
+      .ADDR_W (ADDR_W),
+      .LANES  (LANES)
   ) u_dq (
       .clk                (clk),
       .rst_n              (rst_sync_n),

@@ -1,31 +1,35 @@
 REPO := $(abspath ../../..)
 BUILD_R ?= 1
+LANES ?= 96
 SEED ?= 1
+LANE_TAG := $(if $(filter-out 96,$(LANES)),_l$(LANES))
 
 SIM ?= verilator
 TOPLEVEL_LANG = verilog
 COCOTB_TOPLEVEL = prs_dec
 COCOTB_TEST_MODULES = test_dec
-SIM_BUILD = $(REPO)/build/dec/sim_r$(BUILD_R)
+SIM_BUILD = $(REPO)/build/dec/sim_r$(BUILD_R)$(LANE_TAG)
 
 FILE_LISTS = rtl/common/files.f rtl/dec/files.f dv/checkers/dec.f
 VERILOG_INCLUDE_DIRS = $(REPO)/rtl/include
 VERILOG_SOURCES = $(addprefix $(REPO)/,$(shell cd $(REPO) && cat $(FILE_LISTS)))
 
-EXTRA_ARGS += --assert --x-assign unique --x-initial unique -GBUILD_R=$(BUILD_R)
+EXTRA_ARGS += --assert --x-assign unique --x-initial unique -GBUILD_R=$(BUILD_R) -GLANES=$(LANES)
 COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
 BUILD_ARGS += $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(shell nproc))
 
 export BUILD_R
+export LANES
 export SEED
 
 # Both builds run by default. Build D leaves its results in the build folder,
-# and build R writes results.xml here.
+# and build R writes results.xml here, or with LANES below 96 in the build
+# folder too.
 .DEFAULT_GOAL := regress
 
 include $(shell cocotb-config --makefiles)/Makefile.sim
 
 .PHONY: regress
 regress:
-	$(MAKE) sim BUILD_R=0 COCOTB_RESULTS_FILE=$(REPO)/build/dec/results_d.xml
-	$(MAKE) sim BUILD_R=1 COCOTB_RESULTS_FILE=$(CURDIR)/results.xml
+	$(MAKE) sim BUILD_R=0 COCOTB_RESULTS_FILE=$(REPO)/build/dec/results_d$(LANE_TAG).xml
+	$(MAKE) sim BUILD_R=1 COCOTB_RESULTS_FILE=$(if $(LANE_TAG),$(REPO)/build/dec/results_r$(LANE_TAG).xml,$(CURDIR)/results.xml)

@@ -6,12 +6,15 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge, ClockCycles
+from cocotb.triggers import FallingEdge, ReadOnly, ClockCycles
 
 import dec_model as dm
 
 BUILD_R = int(os.environ.get("BUILD_R", "1"))
 SEED = int(os.environ.get("SEED", "1"))
+LANES = int(os.environ.get("LANES", "96"))
+SUBS = 96 // LANES  # sub-beats a weight beat takes
+META_DEPTH = 2 if SUBS == 1 else 1
 
 
 class Harness:
@@ -112,8 +115,6 @@ class Harness:
                 tc_cur = self.tc_q.popleft()
             dut.prs_seq_tc_dec_valid.value = int(tc_cur is not None)
             dut.prs_seq_tc_dec.value = tc_cur if tc_cur is not None else 0
-            if tc_cur is not None and int(dut.prs_dec_tc_ready.value):
-                tc_cur = None
 
             # beats
             if wf_cur is None and self.wf_q and not self.halt_drivers and rng.random() < self.wf_rate:
@@ -124,6 +125,26 @@ class Harness:
                 dut.prs_wf_resp.value = wf_cur[1]
                 dut.prs_wf_last.value = wf_cur[2]
                 dut.prs_wf_slot.value = wf_cur[3]
+
+            # sinks
+            sinks = (
+                ("lr", dut.prs_dec_lr_valid, dut.prs_lut_lr_ready, dut.prs_dec_lr_data),
+                ("sc", dut.prs_dec_sc_valid, dut.prs_dq_sc_ready, dut.prs_dec_sc_data),
+                ("of", dut.prs_dec_of_valid, dut.prs_cor_of_ready, dut.prs_dec_of_data),
+                ("rs", dut.prs_dec_rs_valid, dut.prs_cor_rs_ready, dut.prs_dec_rs_data),
+            )
+            takes = []
+            for name, valid, ready, data in sinks:
+                take = rng.random() < self.ready_rate[name]
+                ready.value = int(take)
+                takes.append(take)
+
+            # The beat ready may follow the lane-row ready within the cycle,
+            # so every handshake is read once the inputs have settled.
+            await ReadOnly()
+            if tc_cur is not None and int(dut.prs_dec_tc_ready.value):
+                tc_cur = None
+            if wf_cur is not None:
                 if int(dut.prs_dec_wf_ready.value):
                     wf_cur = None
                     self.wf_taken += 1
@@ -131,16 +152,7 @@ class Harness:
                     self.wf_stall += 1
                 else:
                     self.wf_wait += 1
-
-            # sinks
-            for name, valid, ready, data in (
-                ("lr", dut.prs_dec_lr_valid, dut.prs_lut_lr_ready, dut.prs_dec_lr_data),
-                ("sc", dut.prs_dec_sc_valid, dut.prs_dq_sc_ready, dut.prs_dec_sc_data),
-                ("of", dut.prs_dec_of_valid, dut.prs_cor_of_ready, dut.prs_dec_of_data),
-                ("rs", dut.prs_dec_rs_valid, dut.prs_cor_rs_ready, dut.prs_dec_rs_data),
-            ):
-                take = rng.random() < self.ready_rate[name]
-                ready.value = int(take)
+            for (name, valid, ready, data), take in zip(sinks, takes):
                 if take and int(valid.value):
                     self.got[name].append(int(data.value))
 
@@ -158,7 +170,9 @@ class Harness:
         dut = self.dut
         while quiet < 100:
             await FallingEdge(dut.clk)
-            assert self.cycle - start < limit, "decoder hung"
+            assert self.cycle - start < limit, \
+                (f"decoder hung: {len(self.got['lr'])} lane rows, {self.wf_taken} beats taken, "
+                 f"{len(self.wf_q)} beats queued")
             if clean:
                 assert all(code == 0 for _, code, _ in self.st), f"unexpected error status {self.st[-1]}"
             busy = ((clean and not self.idle()) or int(dut.prs_dec_lr_valid.value) or int(dut.prs_dec_sc_valid.value)
@@ -166,15 +180,16 @@ class Harness:
             quiet = 0 if busy else quiet + 1
 
     async def flush(self):
-        # Withdraw what is offered, then pulse the flush for one cycle.
+        # Withdraw what is offered, then pulse the flush for one cycle. A beat
+        # stays offered up to the flush, as the fetch holds it.
         self.halt_drivers = True
         self.tc_q.clear()
         self.wf_q.clear()
         self.pending.clear()
         self.running = [None, None]
         self.tc_cur = None
-        self.wf_cur = None
         await ClockCycles(self.dut.clk, 2)
+        self.wf_cur = None
         await FallingEdge(self.dut.clk)
         self.dut.prs_seq_flush.value = 1
         await FallingEdge(self.dut.clk)
@@ -282,9 +297,25 @@ async def heavy_backpressure(dut):
 
 # THROUGHPUT
 
+def refused_cycles(job):
+    """Cycles a beat must wait with every consumer ready: one per further sub-beat of a
+    weight beat, and with a one-entry metadata buffer one per metadata beat."""
+    cycles = 0
+    for ti, part, index in job.kind:
+        t = job.tiles[ti]
+        if part == "weight":
+            gpb = dm.GPB[t.pack]
+            valid = min(gpb, t.rows * t.g - index * gpb)
+            cycles += dm.ceil_div(valid, gpb // SUBS) - 1
+        elif META_DEPTH == 1:
+            cycles += 1
+    return cycles
+
+
 @cocotb.test()
 async def full_rate(dut):
-    """One beat per cycle wherever a beat yields at most one lane row, no backpressure."""
+    """One beat per cycle wherever a beat yields at most one lane row, no backpressure.
+    With LANES below 96 a weight beat takes one cycle per sub-beat it holds."""
     h, rng = await start(dut, tc_rate=1.0, wf_rate=1.0, ready_rate=1.0)
     shapes = []
     for pack in (dm.PACK_2BIT, dm.PACK_5T, dm.PACK_3OF4):
@@ -303,7 +334,9 @@ async def full_rate(dut):
                       pack, n, k, h.wf_taken, h.wf_wait, h.wf_stall)
         lane_row_groups = [3 * t.g if t.packed else t.g for t in job.tiles]
         if min(lane_row_groups) >= dm.GPB[pack]:
-            assert h.wf_stall == 0, f"pack {pack} N {n} K {k}: {h.wf_stall} cycles with a beat refused"
+            allowed = refused_cycles(job)
+            assert h.wf_stall <= allowed, \
+                f"pack {pack} N {n} K {k}: {h.wf_stall} cycles with a beat refused, {allowed} expected"
 
 
 # CODE INVARIANT
