@@ -91,7 +91,7 @@ $(UNIT_TARGETS): unit-%:
 	+@echo "test: dv/unit/$*" && $(MAKE) --no-print-directory -C dv/unit/$*
 
 # Testbenches that also run their build R or 24-lane models
-UNIT_VARIANTS := unit-lut-r1 unit-lut-l24 unit-lut-r1-l24 unit-act-l24 unit-dq-l24
+UNIT_VARIANTS := unit-lut-r1 unit-lut-l24 unit-lut-r1-l24 unit-act-l24 unit-dq-l24 unit-dec-l24
 .PHONY: $(UNIT_VARIANTS)
 test-unit: $(UNIT_VARIANTS)
 unit-lut-r1:
@@ -104,6 +104,8 @@ unit-act-l24:
 	+@echo "test: dv/unit/act LANES=24" && $(MAKE) --no-print-directory -C dv/unit/act LANES=24
 unit-dq-l24:
 	+@echo "test: dv/unit/dq LANES=24" && $(MAKE) --no-print-directory -C dv/unit/dq LANES=24
+unit-dec-l24:
+	+@echo "test: dv/unit/dec LANES=24" && $(MAKE) --no-print-directory -C dv/unit/dec LANES=24
 
 # Top-level suites. Each model is built once in build/tb/r<build>_l<lanes>,
 # then its tests run in parallel.
