@@ -393,6 +393,38 @@ async def test_k_ends_three_of_four(dut):
     await k_ends(dut, 83, pk.PACK_3OF4)
 
 
+def worst_case_image(factory, n, k, packing, scale_mode):
+    """Every trit +1 and every weight scale 1.0, on two tokens whose q are all +127 and all -127."""
+    trits = np.ones((n, 4 * st.ceil_div(k, 4)), dtype=np.int8)
+    shape = {st.SCALE_TENSOR: (1,), st.SCALE_ROW: (n,), st.SCALE_GROUP_MODE: (n, st.ceil_div(k, 128))}[scale_mode]
+    weights = st.WeightSet(n, k, packing, scale_mode, trits, np.full(shape, 0x3F80, dtype=np.uint16))
+    tokens = [np.full(k, 0x3F80, dtype=np.uint16), np.full(k, 0xBF80, dtype=np.uint16)]
+    return factory.make(n, k, packing, scale_mode, batch=2, weights=weights, tokens=tokens)
+
+
+@cocotb.test()
+async def test_worst_accumulator(dut):
+    """K = 32,768 with every q = +-127 and every trit +1, in each scale mode and both packings that allow it.
+
+    The row sum is +-32,768 * 127, the most a row accumulator of build D must hold.
+    """
+    tb = await start(dut, 92)
+    k = 32768
+    cases = [(pk.PACK_2BIT, scale_mode) for scale_mode in st.SCALE_MODES] + [(pk.PACK_5TRIT, st.SCALE_TENSOR)]
+    images = [worst_case_image(tb.factory, 8, k, packing, scale_mode) for packing, scale_mode in cases]
+    outcomes = await tb.run_jobs(images)
+    expect_codes(outcomes, [0] * len(images))
+    exact = k * 127
+    for outcome, (_, scale_mode) in zip(outcomes, cases):
+        assert outcome.quant[0].q == [127] * k and outcome.quant[1].q == [-127] * k
+        if scale_mode == st.SCALE_GROUP_MODE:
+            continue
+        for t, sign in ((0, 1), (1, -1)):
+            act = outcome.quant[t].scale
+            want = nm.to_bf16(nm.rne_num(nm.mul(nm.rne_num(nm.num(sign * exact)), nm.num(act))))
+            assert (outcome.blocks[0].outputs[t] == want).all(), "model row sum is not the worst case"
+
+
 @cocotb.test()
 async def test_n_one(dut):
     """N = 1 at K = 128 in batch 1, 4 and 8 with every scale mode."""
