@@ -278,6 +278,81 @@ In build R the dequantize unit keeps the low part of each per-group product,
 so a step of the compensated sum takes a third add and 15 cycles instead of
 10.
 
+Weight decoder
+~~~~~~~~~~~~~~
+
+The decoder takes beats from ``prs_wf_*`` into a two-entry input buffer, so
+its ready to the weight fetch comes from registers. The beat at the head of
+the buffer is checked whole in the cycle it is first used: the response, the
+codes or entries of its part and the stream length, ranked as the interface
+specification gives them. A beat with an error is reported and nothing of it
+leaves the decoder. A clean metadata beat goes whole into the buffer of its
+stream, ``prs_dec_sc_*``, or ``prs_dec_of_*`` and ``prs_dec_rs_*`` in build
+R.
+
+A weight beat is decoded in sub-beats, one per cycle, and stays at the head
+of the input buffer until its last sub-beat. The groups of the part enter a
+queue of 2 * LANES groups, and the padding groups after the last are never
+queued. The lane row is written in sub-rows of LANES lanes, sub-row s in
+lanes LANES * s to LANES * s + LANES - 1, so a lane row takes 96 / LANES
+cycles. Each sub-row takes the next groups of the queue in lane order and
+leaves the lanes outside the tile layout at zero. In a packed tile the lanes
+of each lane third read the queue shifted by the empty lanes of the thirds
+before it. The lane row is offered once its last sub-row is written, and the
+first sub-row of the next lane row is written in the cycle the array takes
+it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - LANES
+     - Sub-beat
+     - Groups per sub-beat (two-bit, five-trit, 3-of-4)
+     - Queue
+     - Metadata buffers
+   * - 96
+     - 512 bits
+     - 64, 80, 96
+     - 192 groups
+     - two beats
+   * - 24
+     - 128 bits
+     - 16, 20, 24
+     - 48 groups
+     - one beat
+
+A sub-beat enters the queue when its groups fit after the groups the sub-row
+of the same cycle takes. With 96 lanes the decoder therefore takes one beat
+per cycle wherever a beat yields at most one lane row. With 24 lanes it
+takes one sub-beat per cycle in the same cases, which in 3-of-4 packing
+matches the quarter lane row per cycle the array consumes. The two-bit and
+five-trit packings fall short of it in the same ratio as at 96 lanes, where a
+beat holds 64 or 80 groups. A one-beat metadata buffer takes a beat every
+second cycle.
+
+The queue keeps the shape (G, packing, rows) of up to two tiles. A tile's
+shape enters with its first weight sub-beat, and the first sub-beat of a
+third tile waits while two tiles are in the queue.
+
+The entries of the input and metadata buffers and the lane-row sub-rows
+after the first are clocked through ``prs_clk_gate``. A free buffer entry
+loads its input on every cycle, so its enable comes from registers only. A
+later sub-row is written only while no lane row is offered, so its enable
+does not depend on ``prs_lut_lr_ready``. The first sub-row keeps an enable
+mux because it is written in the cycle the array takes the row.
+
+Scratchpad
+~~~~~~~~~~
+
+The activation unit writes a job's quantized tokens into the 64 KiB
+scratchpad ring from the job's base (``prs_act_base``, one 16-bit byte
+address per job slot). Token t takes the K bytes from base + t * K in element
+order, and addresses wrap at 65,536. ``prs_act_tokens`` counts the complete
+tokens of each slot, and the table builder starts a pass of token t only when
+that count is above t. After the last pass of the job's last tile the builder
+frees B * K bytes with one ``prs_tbl_free_*`` pulse, and the activation unit
+then reuses them.
+
 Activation unit
 ~~~~~~~~~~~~~~~
 
@@ -370,7 +445,6 @@ still works with two banks. It can write a new table only after a release,
 and its first write then lands no earlier than the load, which takes the
 spare copy from before that edge. Tables are read in the order they
 complete, so ``prs_tbl_tw_bank`` is not used.
-
 
 Reorder buffer
 ~~~~~~~~~~~~~~

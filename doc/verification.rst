@@ -13,8 +13,11 @@ interrupt line. Runs start from random initial state with the bound checkers
 of ``dv/checkers`` enabled, on fixed seeds.
 
 Unit testbenches (``dv/unit``) exist for the weight fetch, the decoder, the
-activation unit, the array, the correction unit and dequantize. The sequencer
-and the table builder are tested at the top level only.
+activation unit, the table builder, the array, the correction unit and
+dequantize, and each runs at both widths. The sequencer is tested at the top
+level only. The reset tests also run at four more seeds (``SEEDS`` in the
+``Makefile``), each changing the simulator's random initial values and the
+stimulus.
 
 Test plan
 ---------
@@ -59,11 +62,8 @@ Test plan
        stream lengths, an error found early in the next job, several errors
        in one job. After every abort in these tests RESUME runs a job with
        B * K = 65,536 (two rows, batch 2, 8 or 4), which completes only if
-       the abort freed the whole scratchpad. The descriptor checks are the
-       exception: in ``test_error_fields_a`` to ``_c`` only the last single
-       field check is followed by such a job and the others by a small one,
-       and ``test_long_error_fields_full`` follows every check with one
-       under ``PRS_LONG=1``
+       the abort freed the whole scratchpad. The descriptor checks of
+       ``test_error_fields_a`` to ``_c`` are each followed by such a job too
    * - Reset
      - ``test_reset_mid_job``, ``test_reset_mid_output_writes``,
        ``test_reset_first_cycle_access``, ``test_reset_sixteen_bursts``,
@@ -96,6 +96,11 @@ Test plan
    * - Invariants
      - the decoder's ``invariant_codes`` (all 243 legal and 13 illegal
        bytes, all 32 three-of-four codes, all two-bit codes),
+       ``test_worst_accumulator`` (build D) and ``test_r_worst_accumulator``
+       (build R) at K = 32,768 with every q at 127 in magnitude and every
+       trit +1, the bound checkers ``prs_*_bound_chk`` on every accumulator
+       and partial sum (limits in the microarchitecture note, "Accumulator
+       bounds"),
        ``make formal`` (no weight beat lost, duplicated or reordered, bounded),
        ``make model`` (reorder and tile buffer protocols)
 
