@@ -83,7 +83,7 @@ repository, or says that none does yet.
      - Every tile goes through the tile buffer with the first pass following
        the writer. The target stands and the measured figure is reported
        with the engine-caused idle count.
-     - ``test_port_engine_idle`` (no engine-caused idle after the first beat, in order and with IDs reordered) and ``test_target_port_busy`` (88.5 %, listed as a known issue)
+     - ``test_port_engine_idle`` (no engine-caused idle after the first beat, in order and with IDs reordered) and ``test_target_port_busy`` (88.7 %, listed as a known issue)
    * - DR-10
      - The LANES = 24 layout was near 48,000 cells plus an enable mux on
        every table flop.
@@ -149,9 +149,14 @@ use the same columns.
        480,000 cells and cannot be routed on a layout machine, which routes
        about 60,000.
      - high
-     - Not fixed yet. The datapaths whose rate the array bounds (decoder
-       gearbox, quantizer, table builder, dequantize) must narrow with LANES.
-     - ``make synth LANES=24`` (483,796 instances). Not yet covered by a layout.
+     - Partly fixed. The decoder decodes LANES groups per cycle in sub-beats,
+       the quantizer takes LANES / 3 values per cycle and dequantize one span
+       per cycle at 24 lanes. The array reads one table copy per lane, the
+       sequencer's tile queues share one store, and wide registers load on
+       gated clocks. Every unit of the 24-lane engine is now under 60,000
+       cells, but the whole engine is not.
+     - ``make synth LANES=24`` (233,535 instances, from 483,796) and
+       ``make synth UNIT=<unit>``. Not yet covered by a layout.
    * - CR-02
      - With responses reordered across IDs the port idled about 100 cycles
        per job, because beats of younger bursts waiting behind an older one
@@ -208,3 +213,11 @@ use the same columns.
        unchanged, because silicon resets act on the level.
      - ``test_reset_first_cycle_access`` and ``test_reset_mid_job`` at four
        more seeds in ``make test`` (``SEEDS``)
+   * - CR-09
+     - Under ``make -O`` the runs of the planted test bugs inherited output
+       syncing, so the runner saw a row's first failure only when its whole
+       testbench had ended. A killed dequantize row ran for more than 15
+       minutes instead of under two.
+     - medium
+     - The runner removes output syncing from the make flags it passes on.
+     - the mutant step of ``make test`` (M07 on its own: 99 s)

@@ -77,104 +77,144 @@ but not judged by ``make synth``, and ``make pnr`` signs it off.
 Results
 -------
 
-Measured by ``make synth`` at the three configurations below. Build R was
-measured on the current tree. The two build D figures come from an earlier
-tree, before the registered AXI4-Lite readies, the 32-slot weight fetch and
-build R went in, and have not been measured again since.
+The whole engine, measured by ``make synth``:
 
 .. list-table::
    :header-rows: 1
 
-   * - Figure
-     - LANES = 96, build D
-     - LANES = 96, build R
-     - LANES = 24, build D
-   * - Instances
-     - 675,506
-     - 831,209
-     - 483,796
-   * - Flops
-     - 140,461
-     - 165,980
-     - 81,630
-   * - Macros (``fakeram7_256x256``)
-     - 27
-     - 32
-     - 27
-   * - Worst setup slack, WC
-     - 98.2 ps
-     - 317.9 ps
-     - 109.2 ps
-   * - Worst setup slack, BC
-     - 202.2 ps
-     - 665.5 ps
-     - 206.4 ps
-   * - Tree
-     - earlier
+   * - Configuration
+     - Tree
+     - Instances
+     - Flops
+     - Macros
+     - Setup slack WC, BC
+   * - LANES = 24, build D
      - current
-     - earlier
+     - 233,535
+     - 55,238
+     - 27
+     - +56.0 ps, +705.0 ps
+   * - LANES = 24, build D
+     - before the units narrowed with LANES
+     - 483,796
+     - 81,630
+     - 27
+     - +109.2 ps, +206.4 ps
+   * - LANES = 96, build R
+     - before the units narrowed with LANES
+     - 831,209
+     - 165,980
+     - 32
+     - +317.9 ps, +665.5 ps
+   * - LANES = 96, build D
+     - before build R
+     - 675,506
+     - 140,461
+     - 27
+     - +98.2 ps, +202.2 ps
 
 No setup endpoint fails in any of them. Every hold failure is on a short path
 that waits for hold buffers in layout. No memory over 4,096 bits is left in
 flops.
 
-Cells per unit:
+Cells per unit at 24 lanes, build D (instances, flops, macros):
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - 96, D: instances, flops, macros
-     - 96, R: instances, flops, macros
-     - 24, D: instances, flops, macros
+     - Current tree
+     - Before the units narrowed
    * - ``u_seq``
-     - 40,496, 7,452, 0
-     - 44,905, 8,291, 0
+     - 22,991, 4,445, 0
      - 40,463, 7,452, 0
    * - ``u_wf``
-     - 30,068, 5,735, 4
-     - 41,627, 7,697, 4
+     - 24,085, 6,666, 4
      - 30,046, 5,735, 4
    * - ``u_dec``
-     - 115,026, 9,896, 0
-     - 123,962, 12,039, 0
+     - 22,450, 2,989, 0
      - 114,979, 9,897, 0
    * - ``u_act``
-     - 104,866, 11,737, 10
-     - 104,358, 11,737, 10
+     - 52,260, 7,403, 10
      - 103,790, 11,737, 10
    * - ``u_tbl``
-     - 4,830, 1,032, 0
-     - 5,503, 1,285, 0
+     - 5,143, 1,002, 0
      - 4,775, 1,002, 0
    * - ``u_lut``
-     - 277,165, 82,628, 7
-     - 288,875, 84,528, 8
+     - 57,706, 23,824, 7
      - 86,578, 23,826, 7
-   * - ``g_cor.u_cor``
-     - none
-     - about 96,600, 9,821, 4
-     - none
    * - ``u_dq``
-     - 101,781, 21,979, 6
-     - 124,093, 30,580, 6
+     - 45,556, 8,907, 6
      - 101,891, 21,979, 6
+   * - top level
+     - 3,344, 2, 0
+     - 1,274, 2, 0
+   * - Total
+     - 233,535, 55,238, 27
+     - 483,796, 81,630, 27
 
-The correction unit sits in a generate block, so the per-unit report counts
-its cells with the top level. The figure above is the top level's count in
-build R less its count in build D.
+Every unit of the 24-lane engine is now under the 60,000 cells a layout
+machine routes, the largest being the array at 57,706. The whole engine is
+233,535 cells, about four times that, so it cannot be routed whole. The
+largest modules at 24 lanes are the array's lane tables (29,984 cells), the
+reorder buffer (15,867), the quantizer (14,510), the absmax pass (12,330),
+the scratchpad (10,865), the array's accumulate stage (10,850), the decoder
+gearbox (10,529) and dequantize's 16-entry bundle queue (9,473).
 
-At 24 lanes the largest modules are the lane tables of the array (59,303
-cells), the quantizer (58,717), the decoder gearbox (52,257), the tiler of
-the sequencer (18,184) and the weight fetch reorder control (12,682). Most
-of the rest are FIFOs of whole 512-bit beats built from flops. Only the array
-narrows with ``LANES`` today, so the 24-lane engine is far above the size a
-layout machine routes.
+Unit runs (``make synth UNIT=<unit>``) time one unit with its ports treated
+as chip ports, each input arriving 40 % of the period late, so a path that
+starts at a unit input is pessimistic against the whole engine. They gave,
+on the current tree:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - LANES = 24, build D
+     - LANES = 96, build D
+     - LANES = 96, build R
+   * - ``prs_seq``
+     - 23,300, +382.9 ps
+     - 23,295, +382.9 ps
+     - 24,899, +378.3 ps
+   * - ``prs_wf``
+     - 24,174, +345.6 ps
+     - same as 24 lanes
+     - same as build D
+   * - ``prs_dec``
+     - 22,480, +74.3 ps
+     - not run
+     - 82,004, -239.6 ps
+   * - ``prs_act``
+     - 55,151, +170.1 ps
+     - 96,815, -42.7 ps
+     - same as build D
+   * - ``prs_lut``
+     - 57,934, +613.6 ps
+     - 162,970, +511.3 ps
+     - 173,483, +188.8 ps
+   * - ``prs_dq``
+     - 45,228, +322.4 ps
+     - 76,913, +360.8 ps
+     - 96,012, +368.3 ps
+
+The decoder's unit run at 96 lanes fails from ``prs_lut_lr_ready`` through
+the queue room into its counters (28 levels), and the activation unit's from
+the scratchpad read address into the reservation count of its fetch, a path
+that also failed before the change. Both start at a unit input.
 
 Worst paths
 -----------
 
-These are the paths of the earlier build D run at 96 lanes. In build R the
+In the current 24-lane run the twenty worst setup paths start at the
+decoder gearbox's tile shape pointer (``shape_rd``) and end in the decoder's
+tile counters, its queue count and its status location (from 56.0 ps, 32 to
+35 cells). The next unit's worst path is in dequantize (306.8 ps). The worst
+hold paths are again flops that drive macro pins directly, now the absmax
+pass's beat register into the 24-lane beat buffer (-52.0 ps at BC).
+
+The rest of this section gives the paths of the earlier build D run at 96
+lanes. In build R the
 worst setup path is ``m_axi_w_arready`` into the weight fetch's slot table
 (317.9 ps, 16 cells), and the correction unit's worst path keeps 484.1 ps.
 

@@ -57,8 +57,9 @@ top-level tests at `LANES` = 96:
   registered, so no output of `prs_top` depends combinationally on an input.
 
 The layout configuration with 24 lookups per cycle (`LANES` = 24) runs the
-same streams in four quarter passes per tile and passes the 24-lane subset of
-the top-level suite (main path, errors, resets).
+same streams in four quarter passes per tile, with the decoder, the
+quantizer and dequantize narrowed to the array's rate, and passes the 24-lane
+subset of the top-level suite (main path, errors, resets, packing change).
 
 ## Running
 
@@ -66,7 +67,7 @@ The test command, which CI runs on a clean clone after installing the Python
 packages in `dv/requirements.txt`:
 
 ```
-make lint elab test
+make -j"$(nproc)" lint elab test
 ```
 
 | Target | What it does |
@@ -80,6 +81,7 @@ make lint elab test
 | `make model` | Murphi models of the reorder buffer and tile buffer (needs the `rumur` package) |
 | `make formal` | SymbiYosys proofs |
 | `make mutants` | every planted test bug of `dv/mutants/mutants.tsv`, each on a copy |
+| `make mutants-prove` | the eqy proofs of the planted test bugs marked equivalent |
 | `make pnr` | fails: there is no layout flow yet (see Known issues) |
 
 `make lint` and `make elab` check both builds (`BUILDS`, 0 and 1) at both
@@ -88,16 +90,21 @@ build D at 96 and 24 lanes and build R at 96 lanes. Build R runs its own
 tests (`dv/tb/test_build_r.py`) and a main-path subset of build D's
 (`R96_TESTS` in the `Makefile`), to keep CI within its time.
 
-All steps of `make test` share one make job pool sized by `nproc` (`JOBS=`
-overrides it). Each top-level model is built once, in
+The test command runs lint, elab and every step of `make test` in one make
+job pool sized by `nproc`. Each top-level model is built once, in
 `build/tb/r<build>_l<lanes>`, and its tests then run in parallel, one
 simulator process per test, because a failed assertion stops the simulator.
 For build D at 96 lanes every test runs. At 24 lanes the `L24_TESTS` subset
 of the `Makefile` runs: the main path, the error, reset and packing-change
-tests. Each unit testbench builds its models once, and the testbenches run
-in parallel. The planted test bugs of a unit run once its testbench has passed in the same
-run, and the step fails when an outcome differs from the table
-(`doc/verification.rst`, planted test bugs).
+tests and the sequencer's catching tests. The reset tests run again at four
+more seeds (`SEEDS`), which change the simulator's random initial values and
+the stimulus. Each unit testbench runs at both widths. The planted test bugs
+of a unit run once its testbench has passed in the same run, the
+sequencer's on 24-lane copies of the whole block after the 24-lane suite,
+and the step fails when an outcome differs from the table
+(`doc/verification.rst`, planted test bugs). Compiler output is cached with
+ccache across the builds of one run, because every build compiles the same
+Verilator runtime and most copies the same model files.
 
 `make -C dv/tb` runs the top-level suite on its own. It collects the tests of
 every `dv/tb/test_*.py` module, and the `test_build_r*` modules only for
@@ -113,8 +120,8 @@ are:
 
 | Test | Models | Issue |
 |---|---|---|
-| `test_target_port_busy` | all | weight port busy 88.5 % of job cycles against the 90 % target with RVALID withheld on 10 % of cycles |
-| `test_target_packing_change` | `LANES` = 24 | the test counts lane rows for 96 lanes and stops at its first check |
+| `test_target_port_busy` | all | weight port busy 88.7 % of job cycles against the 90 % target with RVALID withheld on 10 % of cycles |
+| `test_error_weight_slverr` | `LANES` = 24 | with the decoder at the array's rate only about 3 bursts are outstanding when the faulted beat returns, against the test's check of 16; `test_error_weight_sixteen_in_flight` and `test_error_weight_next_job_in_flight` hold R until 16 are out and pass at both widths |
 
 `.ci/run` passed on a clean clone in 19.2 minutes (1,154 s) on the
 development machine, which has 8 cores, while a synthesis run used two of
@@ -146,15 +153,17 @@ target figures are the requirement's.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Weight port busy, five-trit, K = N = 2,048, read latency 180, RVALID withheld on 10 % of cycles | at least 90 % of job cycles | 88.5 % | `make test` (`test_target_port_busy`) |
-| The same with the stalls applied per ID and beats of different IDs interleaved | at least 90 % | 97.2 % | `make test` (`test_target_port_busy`) |
+| Weight port busy, five-trit, K = N = 2,048, read latency 180, RVALID withheld on 10 % of cycles | at least 90 % of job cycles | 88.7 % | `make test` (`test_target_port_busy`) |
+| The same with the stalls applied per ID and beats of different IDs interleaved | at least 90 % | 97.1 % | `make test` (`test_target_port_busy`) |
 | Port cycles left idle by the engine after the first beat | 0 | 0 in order, 0 with IDs reordered | `make test` (`test_port_engine_idle`) |
-| Array use, three-of-four, K = N = 2,048, read latency 180 | at least 86 of 96 lookups per cycle | 91.8 | `make test` (`test_target_array_use`) |
-| Batch 8 against batch 1, three-of-four, same shape | at most 1.15 times the cycles per token, same weight beats | 0.964 | `make test` (`test_target_batch8`) |
-| Idle array cycles at a packing change, every ordered pair | at most 64 | 20 | `make test` (`test_target_packing_change`) |
+| Array use, three-of-four, K = N = 2,048, read latency 180 | at least 86 of 96 lookups per cycle | 92.1 | `make test` (`test_target_array_use`) |
+| Batch 8 against batch 1, three-of-four, same shape | at most 1.15 times the cycles per token, same weight beats | 0.966 | `make test` (`test_target_batch8`) |
+| Idle array cycles at a packing change, every ordered pair | at most 64 | 20, and 0 at 24 lanes (N = 512) | `make test` (`test_target_packing_change`) |
 | Full-size synthesis, LANES = 96, build D, ASAP7 WC, 575 MHz, on the tree before build R | no negative setup slack | +98.2 ps, 675,506 instances, 27 SRAM macros | `make synth` (`doc/synthesis.rst`) |
-| The same, build R | no negative setup slack | +317.9 ps, 831,209 instances, 32 SRAM macros | `make synth BUILD_R=1` |
-| Synthesis of the layout configuration, LANES = 24, build D, on the tree before build R | no negative setup slack | +109.2 ps, 483,796 instances | `make synth LANES=24` |
+| The same, build R, on the tree before the units narrowed with LANES | no negative setup slack | +317.9 ps, 831,209 instances, 32 SRAM macros | `make synth BUILD_R=1` |
+| Synthesis of the layout configuration, LANES = 24, build D | no negative setup slack | +56.0 ps, 233,535 instances, 27 SRAM macros (483,796 before the units narrowed) | `make synth LANES=24` |
+| Largest unit of the 24-lane engine | at most 60,000 cells (layout aim) | 57,706 (array) | `make synth LANES=24` |
+| Whole 24-lane engine | near 60,000 cells (layout aim) | 233,535 | `make synth LANES=24` |
 
 The weight port figure cannot reach 90 % under these stalls. The first beat
 comes at cycle 196 (180 of them read latency), the job ends 105 cycles after
@@ -165,48 +174,55 @@ below.
 
 Two further figures are reported by the tests and have no target: a job
 whose activations do not fit the scratchpad beside the previous job's waits
-15,697 cycles for space (`test_scratchpad_wait`), and a batch change between
+15,689 cycles for space (`test_scratchpad_wait`), and a batch change between
 queued jobs (1 to 8 and 8 to 1) leaves the array idle for 0 cycles
 (`test_batch_change_queued`).
 
 ## Known issues
 
 - The weight port busy target (90 %) is missed with RVALID withheld on 10 % of
-  cycles (88.5 %, `test_target_port_busy`, listed in `dv/tb/known_issues.txt`).
-- Area: only the array narrows with `LANES`, so the 24-lane engine is 483,796
-  instances (`make synth LANES=24`), far above the roughly 60,000 cells a
-  layout machine routes. The decoder gearbox, the quantizer, the table
-  builder and dequantize still run at the 96-lane rate.
-- `make synth` of build D at 96 and 24 lanes has not been run again since
-  the registered AXI4-Lite readies, the 32-slot weight fetch and build R went
-  in. Build R at 96 lanes was synthesized on the current tree.
+  cycles (88.7 %, `test_target_port_busy`, listed in `dv/tb/known_issues.txt`).
+- Area: the 24-lane engine is still far above the roughly 60,000 cells a
+  layout machine routes (`doc/synthesis.rst`). Every unit of it is now under
+  60,000 cells when synthesized alone (`make synth UNIT=<unit> LANES=24`).
+- Timing at 96 lanes, measured by unit runs whose inputs carry 40 % of the
+  clock period as input delay: the decoder misses setup by 239.6 ps at WC in
+  build R (`prs_lut_lr_ready` through the queue room into its counters) and
+  the activation unit by 42.7 ps (the scratchpad read address into the
+  reservation count, a path that also failed before this change). The
+  whole-engine figure is in `doc/synthesis.rst`.
 - There is no layout flow: `make pnr` fails, so there is no routed layout, no
   gate-level test and no hold sign-off. `make synth` reports hold before
   placement but does not judge it.
-- At 24 lanes `test_target_packing_change` counts lane rows for 96 lanes and
-  stops at its first check (listed), so the packing-change figure is not
-  measured there. The weight port at 24 lanes is held back by the slower
-  array, so the port figures are not measured there either.
-- `test_error_weight_slverr` at 24 lanes passes only because of when the
-  faulted beat returns. `test_error_weight_sixteen_in_flight` and
-  `test_error_weight_next_job_in_flight` hold R responses until 16 bursts are
-  out and check the case at both widths.
+- The simulation model of the clock gate (`prs_clk_gate`) samples its enable
+  on the falling clock edge rather than as a transparent-low latch, so an
+  enable that changes while the clock is low is missed in simulation. The
+  testbenches of the units that use gates drive inputs just after the rising
+  edge.
+- At 24 lanes, with the decoder at the array's rate, `test_error_weight_slverr`
+  sees about 3 bursts in flight when its faulted beat returns (listed); the
+  hold-based tests check 16 in flight. The two-bit and five-trit packings are
+  decoder-bound at 24 lanes by the same ratio as at 96 lanes (16 and 20
+  groups per cycle against 24 lanes).
+- At 24 lanes dequantize takes one span per cycle, so the three-span bundles
+  of a per-group pass, sent in quarter 3, can hold the array on its 16
+  credits. The 24-lane suite shows no cost, but large per-group jobs at 24
+  lanes have not been measured.
 - The weight fetch proof in `make formal` is bounded at depth 17. The first
   reuse of a reorder slot drains at step 19, so the proof does not reach it.
-  Runs at depth 21 and 22 had not finished after 12 to 17 minutes.
-- Planted test bugs (`doc/verification.rst`): 24 of the 30 rows are killed,
-  M05 and M12 are proved equivalent with eqy, and M11, M20, M22 and M28
-  survive with an argument but no proof. Only the rows caught by unit
-  testbenches run in `make test`. The sequencer and table builder rows need a
-  whole-block build each and run only under `make mutants`.
+- Planted test bugs (`doc/verification.rst`): every row runs in `make test`.
+  27 are killed, six are proved equivalent with eqy (`make mutants-prove`,
+  outside CI) and M22 is waived with its reason. M22's argument rests on the
+  dequantize multiplier's readers and was not run again after dequantize
+  changed.
+- Some accumulator bounds are asserted only at the top level, because the
+  array and dequantize testbenches drive correction entries and spans past
+  the derived limits; inside the adder trees a stage is checked only when its
+  input was in range the cycle before.
 - `make coverage` has only run on part of the top-level suite, and coverage
   and formal are not part of CI.
-- Top-level tests with N = 32,768 or 65,536 at batch 4 and 8, and a
-  B * K = 65,536 job after every descriptor-field abort, run only under
+- Top-level tests with N = 32,768 or 65,536 at batch 4 and 8 run only under
   `PRS_LONG=1`, because the bit-exact model is slow on them.
-- Build R at 24 lanes is tested by the correction unit and array testbenches
-  and by `make test-top-l24-full`, not by CI's top-level suites. No build R
-  test uses FENCE or an output write error yet.
-- `.ci/run` takes 19 to 24 minutes on 8 cores, above the 15 minutes aimed
-  at, and on two cores it was last timed before build R joined CI (see
-  Running), so the figure with build R is an estimate.
+- Build R at 24 lanes is tested by the unit testbenches and by
+  `make test-top-l24-full`, not by CI's top-level suites. `make
+  test-top-l24-full` has not been run on the narrowed units.
