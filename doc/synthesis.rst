@@ -201,7 +201,8 @@ on the current tree:
 The decoder's unit run at 96 lanes fails from ``prs_lut_lr_ready`` through
 the queue room into its counters (28 levels), and the activation unit's from
 the scratchpad read address into the reservation count of its fetch, a path
-that also failed before the change. Both start at a unit input.
+that also failed before the change. Both start at a unit input. The whole
+engine has not been synthesized at 96 lanes since the units narrowed.
 
 Worst paths
 -----------

@@ -189,8 +189,10 @@ queued jobs (1 to 8 and 8 to 1) leaves the array idle for 0 cycles
   clock period as input delay: the decoder misses setup by 239.6 ps at WC in
   build R (`prs_lut_lr_ready` through the queue room into its counters) and
   the activation unit by 42.7 ps (the scratchpad read address into the
-  reservation count, a path that also failed before this change). The
-  whole-engine figure is in `doc/synthesis.rst`.
+  reservation count, a path that also failed before this change). The whole
+  engine has not been synthesized at 96 lanes since the units narrowed, so
+  whether these paths fail there, where they start at flops of other units,
+  is not known.
 - There is no layout flow: `make pnr` fails, so there is no routed layout, no
   gate-level test and no hold sign-off. `make synth` reports hold before
   placement but does not judge it.
