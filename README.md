@@ -123,15 +123,14 @@ are:
 | `test_target_port_busy` | all | weight port busy 88.7 % of job cycles against the 90 % target with RVALID withheld on 10 % of cycles |
 | `test_error_weight_slverr` | `LANES` = 24 | with the decoder at the array's rate only about 3 bursts are outstanding when the faulted beat returns, against the test's check of 16; `test_error_weight_sixteen_in_flight` and `test_error_weight_next_job_in_flight` hold R until 16 are out and pass at both widths |
 
-`.ci/run` passed on a clean clone in 19.2 minutes (1,154 s) on the
-development machine, which has 8 cores, while a synthesis run used two of
-them. An earlier run of the same flow took 24.4 minutes, most of the
-difference being one planted test bug of the activation unit that waited for
-a 400,000-cycle watchdog, since cut to 60,000 cycles. Both are above the 15
-minutes aimed at. Pinned to two cores with `taskset -c 0,1`, an earlier
-commit without the build R model took 50 minutes and passed. The build R
-model and its suite add about 15 CPU-minutes, which puts two cores at an
-estimated 55 minutes, not measured.
+`.ci/run` on a clean clone of this tree, on the development machine with 8
+cores and nothing else running, had finished lint, elab, the unit
+testbenches, the 24-lane suite and the seed suites after 13 minutes, with 8
+of the 67 tests of build D at 96 lanes done and 27 of the 34 planted test
+bugs still to run. It therefore takes well over the 15 minutes aimed at. The
+run was not timed to its end, and two cores have not been timed on this tree.
+The last full timing, on an earlier tree with fewer tests, was 19.2 minutes
+on 8 cores.
 
 ## Layout
 
@@ -221,6 +220,8 @@ queued jobs (1 to 8 and 8 to 1) leaves the array idle for 0 cycles
   array and dequantize testbenches drive correction entries and spans past
   the derived limits; inside the adder trees a stage is checked only when its
   input was in range the cycle before.
+- `.ci/run` takes well over 15 minutes on 8 cores (see Running), and two
+  cores have not been timed on this tree.
 - `make coverage` has only run on part of the top-level suite, and coverage
   and formal are not part of CI.
 - Top-level tests with N = 32,768 or 65,536 at batch 4 and 8 run only under
