@@ -133,13 +133,14 @@ $(TOP_MODELS): model-r%:
 	+@$(MAKE) --no-print-directory -C dv/tb BUILD_R=$(word 1,$(subst -l, ,$*)) LANES=$(word 2,$(subst -l, ,$*)) \
 	  SIM_BUILD=$(TOP_BUILD)/r$(word 1,$(subst -l, ,$*))_l$(word 2,$(subst -l, ,$*)) model
 
-# name, build, lanes, variable holding the test list (empty for every test)
+# name, build, lanes, variable holding the test list (empty for every test),
+# further settings of dv/tb
 define top_suite
 .PHONY: $(1)
 $(1):
 	@rm -f $(TOP_BUILD)/$(1).xml
 	+-@$(MAKE) --no-print-directory -C dv/tb BUILD_R=$(2) LANES=$(3) SIM_BUILD=$(TOP_BUILD)/r$(2)_l$(3) \
-	  SUITE_RESULTS=$(TOP_BUILD)/$(1).xml $(if $(4),TESTS="$$($(4))")
+	  SUITE_RESULTS=$(TOP_BUILD)/$(1).xml $(if $(4),TESTS="$$($(4))") $(5)
 	@$(PYTHON) dv/check_results.py $(TOP_BUILD)/$(1).xml
 endef
 $(eval $(call top_suite,top-r0-l96,0,96,))
@@ -157,16 +158,9 @@ top-r1-l24-full: model-r1-l24
 # changing the simulator's initial values and the test stimulus
 SEED_TESTS := test_reset_first_cycle_access test_reset_mid_job
 SEEDS      := 1 2 3 4
-define seed_suite
-.PHONY: top-r0-l96-seed$(1)
-top-r0-l96-seed$(1): model-r0-l96
-	@rm -f $(TOP_BUILD)/top-r0-l96-seed$(1).xml
-	+-@$(MAKE) --no-print-directory -C dv/tb BUILD_R=0 LANES=96 SIM_BUILD=$(TOP_BUILD)/r0_l96 SEED=$(1) \
-	  RESULTS_DIR=$(TOP_BUILD)/r0_l96/results_seed$(1) SUITE_RESULTS=$(TOP_BUILD)/top-r0-l96-seed$(1).xml \
-	  TESTS="$(SEED_TESTS)"
-	@$(PYTHON) dv/check_results.py $(TOP_BUILD)/top-r0-l96-seed$(1).xml
-endef
-$(foreach seed,$(SEEDS),$(eval $(call seed_suite,$(seed))))
+$(foreach seed,$(SEEDS),$(eval $(call top_suite,top-r0-l96-seed$(seed),0,96,SEED_TESTS,\
+  SEED=$(seed) RESULTS_DIR=$(TOP_BUILD)/r0_l96/results_seed$(seed))))
+$(foreach seed,$(SEEDS),top-r0-l96-seed$(seed)): model-r0-l96
 
 test-top: top-r0-l96 top-r1-l96 $(foreach seed,$(SEEDS),top-r0-l96-seed$(seed))
 test-top-l24: top-r0-l24
