@@ -6,7 +6,7 @@ from prs_model import job as jb
 from prs_model import packing as pk
 from prs_model import stream as st
 from test_top import (RING_BASE, RING_SLOTS, abort_then_resume, expect_codes, first_cycle, full_job,
-                      resume_and_check, start)
+                      resume_and_check, second_pass_gap, start)
 from wport import Hold
 
 
@@ -333,6 +333,114 @@ async def test_error_code_and_length(dut):
     long = tb.factory.make(300, 700, pk.PACK_2BIT, st.SCALE_GROUP_MODE, w_len_delta=1)
     failed = await abort_then_resume(tb, [long], jb.ERR_W_LONG, long.desc.w_addr + len(long.stream), 1)
     assert [b.block for b in failed.blocks] == [0], "a long stream must leave its last row block unwritten"
+
+
+# ABORT WITH FULL BUFFERS
+
+def fail_second_read(tb, beat):
+    """Answer SLVERR on the second read of one activation beat, so only the quantize pass sees it.
+
+    The model is given the fault as usual. Its code and location are those of
+    an error on the first read, because both name the beat. Returns the edges
+    of the reads of the beat and a function that undoes the change.
+    """
+    injector, read_if = tb.injector, tb.ram.read_if
+    ram_faults = jb.Faults()
+    injector.faults = ram_faults
+    plain_read = read_if._read
+    reads = []
+
+    async def read(address, length):
+        if address == beat:
+            reads.append(now_cycle())
+            if len(reads) == 2:
+                ram_faults.d_read.add(beat)
+        return await plain_read(address, length)
+
+    def restore():
+        read_if._read = plain_read
+        injector.faults = tb.faults
+
+    read_if._read = read
+    tb.faults.d_read.add(beat)
+    return reads, restore
+
+
+async def error_response_state(tb):
+    """Weight port figures at the first error response on an activation read."""
+    dut = tb.dut
+
+    def error_beat():
+        return (int(dut.m_axi_d_rvalid.value) and int(dut.m_axi_d_rready.value) and
+                int(dut.m_axi_d_rid.value) == 1 and int(dut.m_axi_d_rresp.value) != 0)
+
+    edge = await first_cycle(dut, error_beat, 200000)
+    window = dict(tb.wport.window) if tb.wport.window is not None else None
+    return edge, window, len(tb.wport.bursts), tb.wport.outstanding()
+
+
+@cocotb.test()
+async def test_error_abort_full_buffers(dut):
+    """An activation read error in the quantize pass while the weight decoder and the activation beat buffer are full.
+
+    The jobs fill the scratchpad (B * K = 65,536), so the weights of the first
+    tiles wait in the weight fetch and the decoder for token tables, and the
+    second pass of a token of 512 or 1,024 beats fills the activation unit.
+    Beat 320 of a token's quantize pass answers SLVERR, and a full-scratchpad
+    job must run after RESUME.
+
+    At 24 lanes the ports show both sides full. Weight beats return in order
+    here, so a weight beat that has arrived can only wait for the decoder.
+    The decoder takes at most half a beat per cycle from its input buffer,
+    so the weight beats received less half the cycles since the first were
+    still waiting, and 16 of them mean the decoder was not taking beats. A
+    weight fetch that has sent no burst for 400 cycles with none outstanding
+    and the stream unfinished shows the same. The quantize reads are sent
+    only when the beat buffer has room for them, so they must run at less
+    than two thirds of the rate of the absmax reads of the same token.
+    """
+    tb = await start(dut, 124, w_spread=0, w_shuffle=False)
+    cases = ((300, 16384, pk.PACK_2BIT, st.SCALE_ROW, 4, 0), (300, 32768, pk.PACK_5TRIT, st.SCALE_GROUP_MODE, 2, 1))
+    for index, (n, k, packing, scale_mode, batch, token) in enumerate(cases):
+        image = tb.factory.make(n, k, packing, scale_mode, batch=batch)
+        d = image.desc
+        beat = d.x_addr + token * d.x_stride + 64 * 320
+        reads, restore = fail_second_read(tb, beat)
+        watch = cocotb.start_soon(error_response_state(tb))
+        failed = await abort_then_resume(tb, [image], jb.ERR_X_READ, beat, index)
+        restore()
+        assert not failed.blocks, f"row blocks written before the activation error: {failed.blocks}"
+        assert len(reads) >= 2, f"the faulted beat was read {len(reads)} times"
+        edge, window, bursts, outstanding = watch.result()
+        assert edge is not None and window is not None, "no error response on an activation read"
+
+        # weight side
+        w_taken = (window["cycles"] - window["first"]) / 2 if window["first"] is not None else 0
+        w_held = window["beats"] - w_taken
+        requested = sum(64 * (length + 1) for _, address, length, _ in tb.wport.bursts[:bursts]
+                        if d.w_addr <= address < d.w_addr + d.w_len)
+        w_quiet = edge - tb.wport.ar_edges[bursts - 1] if bursts else 0
+        w_blocked = w_quiet >= 400 and outstanding == 0 and requested < d.w_len
+
+        # activation side
+        low = d.x_addr + token * d.x_stride
+        token_ars = [e for e, kind, rid, address, length in tb.monitor.events
+                     if kind == "AR" and rid == 1 and address <= low < address + 64 * (length + 1)]
+        first_ar, second_ar = token_ars[0], next(e for e in token_ars if e > reads[0])
+        absmax_rate = (second_ar - first_ar) / (2 * k // 64)
+        quantize_rate = (edge - second_ar) / 320
+        tb.log.info("case %d: error beat at edge %d, weight beats %d in %d cycles, at least %.0f waiting, "
+                    "no weight burst for %d cycles with %d outstanding and %d of %d bytes requested; "
+                    "absmax reads %.2f cycles per beat, quantize reads %.2f up to the error", index, edge,
+                    window["beats"], window["cycles"], w_held, w_quiet, outstanding, requested, d.w_len,
+                    absmax_rate, quantize_rate)
+        if tb.config.lanes == 24:
+            assert w_held >= 16 or w_blocked, \
+                f"case {index}: at least {w_held:.0f} weight beats waiting and no burst for {w_quiet} cycles " \
+                f"with {outstanding} outstanding, so the decoder may have been taking beats"
+            assert quantize_rate >= 1.5 * absmax_rate, \
+                f"case {index}: quantize reads at {quantize_rate:.2f} cycles per beat, absmax reads at " \
+                f"{absmax_rate:.2f}, so the beat buffer did not hold them back"
 
 
 # ERRORS OF A LATER JOB

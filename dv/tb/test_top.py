@@ -653,6 +653,27 @@ async def test_mixed_packings_queued(dut):
 
 
 @cocotb.test()
+async def test_packing_batch_reorder(dut):
+    """Eight jobs back to back that change packing, batch and scale mode, with RVALID withheld on 30% of cycles.
+
+    IDs return out of order and interleave. Four of the jobs end in a packed
+    tile (a slice of 128 elements or fewer), and every lane row must enter
+    the array once per pass.
+    """
+    tb = await start(dut, 39, w_stall=0.3)
+    array = array_monitor(tb)
+    shapes = ((200, 1000, pk.PACK_5TRIT, st.SCALE_GROUP_MODE, 3), (300, 128, pk.PACK_3OF4, st.SCALE_ROW, 8),
+              (64, 2048, pk.PACK_2BIT, st.SCALE_TENSOR, 1), (257, 484, pk.PACK_5TRIT, st.SCALE_GROUP_MODE, 5),
+              (40, 4000, pk.PACK_3OF4, st.SCALE_ROW, 2), (100, 700, pk.PACK_2BIT, st.SCALE_GROUP_MODE, 8),
+              (3, 129, pk.PACK_5TRIT, st.SCALE_TENSOR, 4), (256, 385, pk.PACK_3OF4, st.SCALE_GROUP_MODE, 1))
+    images = [tb.factory.make(n, k, packing, scale_mode, batch=batch) for n, k, packing, scale_mode, batch in shapes]
+    outcomes = await tb.run_jobs(images)
+    expect_codes(outcomes, [0] * len(images))
+    want = sum(array_entries(tb, image) for image in images)
+    assert len(array.entries) == want, f"{len(array.entries)} lane rows entered the array, the jobs have {want}"
+
+
+@cocotb.test()
 async def test_zero_middle_token(dut):
     """Batch 3 at K = 1,000 with an all-zero middle token, per-row and per-group scales."""
     tb = await start(dut, 37)
@@ -668,6 +689,33 @@ async def test_zero_middle_token(dut):
         assert not np.any(middle & 0x7FFF), "an output of the all-zero token is not zero"
         raw = tb.mem.read(d.y_addr, 2 * d.n)
         assert np.any(np.frombuffer(raw, dtype="<u2") & 0x7FFF), "every output of token 0 is zero"
+
+
+@cocotb.test()
+async def test_group_k_32768_array_idle(dut):
+    """Per-group three-of-four job at K = 32,768 and N = 256: cycles the array waits between lane rows.
+
+    Every lane row of a per-group tile closes three spans, which dequantize
+    takes one at a time at 24 lanes. The idle count runs from the first lane
+    row that enters the array to the last and is reported, with no
+    requirement.
+    """
+    tb = await start(dut, 93, w_stall=0.0, w_spread=0, w_shuffle=False)
+    array = array_monitor(tb)
+    image = tb.factory.make(256, 32768, pk.PACK_3OF4, st.SCALE_GROUP_MODE)
+    outcomes = await tb.run_jobs([image])
+    expect_codes(outcomes, [0])
+    entries = array.entries
+    want = array_entries(tb, image)
+    assert len(entries) == want, f"{len(entries)} lane rows entered the array, the model's tiles give {want}"
+    span = entries[-1] - entries[0] + 1
+    idle = span - len(entries)
+    cycles = tb.measured["cycles"]
+    lookups = sum(lane_rows(image)) / cycles
+    tb.log.info("%d lane rows over %d cycles, %d of them idle, job %d cycles, first lane row at edge %d",
+                len(entries), span, idle, cycles, entries[0])
+    print(f"REPORT group_k32768 {idle} idle array cycles of {span} ({100 * idle / span:.1f}%) at "
+          f"{tb.config.lanes} lanes, {lookups:.1f} lookups per job cycle, no requirement", flush=True)
 
 
 # ERRORS
