@@ -20,8 +20,11 @@ comma := ,
 empty :=
 space := $(empty) $(empty)
 
-# SOURCE_ROOT may name a copy of the tree, so a run is not rebuilt while files change
-SOURCE_ROOT ?= $(REPO)
+# SOURCE_ROOT may name a copy of the tree, so a run is not rebuilt while files
+# change. By default sources are named relative to this folder, so that a copy
+# of the tree generates the same C++ and its objects come from the compiler
+# cache.
+SOURCE_ROOT ?= ../..
 RTL_LISTS := $(SOURCE_ROOT)/rtl/prs_top.f
 CHECKER_LISTS := $(shell python3 flist.py checkers $(SOURCE_ROOT) $(RTL_LISTS))
 VERILOG_SOURCES := $(shell python3 flist.py sources $(SOURCE_ROOT) $(RTL_LISTS) $(CHECKER_LISTS))
@@ -59,13 +62,21 @@ TESTS := $(foreach module,$(MODULES),$(TESTS_$(module)))
 ifneq ($(PRS_LONG),1)
 TESTS := $(filter-out test_long_%,$(TESTS))
 endif
+
+# The longest tests start first, so that none of them is left to run alone at
+# the end of a parallel suite
+LONGEST := test_target_packing_change test_target_batch8 test_r_n_65536 test_r_n_32768 test_worst_accumulator \
+  test_r_k_32768 test_r_worst_accumulator test_batch_limits test_n_32768 test_n_65536 test_scratchpad_wait \
+  test_error_fields_a test_error_fields_b test_error_fields_c test_target_port_busy test_r_random_mix \
+  test_group_k_32768_array_idle test_port_engine_idle test_error_slverr_each_access test_error_decerr_each_access
+RUN_ORDER := $(foreach test,$(LONGEST),$(filter $(test),$(TESTS))) $(filter-out $(LONGEST),$(TESTS))
 DUPLICATES := $(sort $(foreach test,$(TESTS),$(if $(filter-out 1,$(words $(filter $(test),$(TESTS)))),$(test))))
 ifneq ($(DUPLICATES),)
 $(error tests defined in more than one module: $(DUPLICATES))
 endif
 
 RESULTS_DIR ?= $(SIM_BUILD)/results
-RESULT_FILES := $(addprefix $(RESULTS_DIR)/,$(addsuffix .xml,$(TESTS)))
+RESULT_FILES := $(addprefix $(RESULTS_DIR)/,$(addsuffix .xml,$(RUN_ORDER)))
 
 # SUITE
 # The model is built once. A failed assertion stops the simulator, so each

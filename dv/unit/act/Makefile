@@ -1,4 +1,7 @@
 REPO := $(abspath ../../..)
+# Sources are named relative to this folder, so that a copy of the tree
+# generates the same C++ and its objects come from the compiler cache
+SOURCES := ../../..
 
 SIM ?= verilator
 TOPLEVEL_LANG = verilog
@@ -11,12 +14,13 @@ export LANES
 export COCOTB_RANDOM_SEED ?= 20250101
 
 SOURCE_LISTS = rtl/common/files.f rtl/act/files.f dv/checkers/common.f dv/checkers/act.f
-VERILOG_SOURCES = $(addprefix $(REPO)/,$(shell cd $(REPO) && cat $(SOURCE_LISTS)))
+VERILOG_SOURCES = $(addprefix $(SOURCES)/,$(shell cd $(REPO) && cat $(SOURCE_LISTS)))
 
-COMPILE_ARGS += -I$(REPO)/rtl/include --assert --x-assign unique --x-initial unique
+COMPILE_ARGS += -I$(SOURCES)/rtl/include --assert --x-assign unique --x-initial unique
 # make lint runs Verilator -Wall on these files, so the simulation build leaves
 # lint and style warnings to it.
 COMPILE_ARGS += -Wno-lint -Wno-style -GBUILD_R=1 -GLANES=$(LANES)
+COMPILE_ARGS += --output-split 5000 --output-split-cfuncs 2000
 BUILD_ARGS += $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(shell nproc))
 COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+7
 

@@ -1,4 +1,7 @@
 REPO := $(abspath ../../..)
+# Sources are named relative to this folder, so that a copy of the tree
+# generates the same C++ and its objects come from the compiler cache
+SOURCES := ../../..
 BUILD_R ?= 1
 LANES ?= 96
 SEED ?= 1
@@ -11,10 +14,11 @@ COCOTB_TEST_MODULES = test_dec
 SIM_BUILD = $(REPO)/build/dec/sim_r$(BUILD_R)$(LANE_TAG)
 
 FILE_LISTS = rtl/common/files.f rtl/dec/files.f dv/checkers/dec.f
-VERILOG_INCLUDE_DIRS = $(REPO)/rtl/include
-VERILOG_SOURCES = $(addprefix $(REPO)/,$(shell cd $(REPO) && cat $(FILE_LISTS)))
+VERILOG_INCLUDE_DIRS = $(SOURCES)/rtl/include
+VERILOG_SOURCES = $(addprefix $(SOURCES)/,$(shell cd $(REPO) && cat $(FILE_LISTS)))
 
 EXTRA_ARGS += --assert --x-assign unique --x-initial unique -GBUILD_R=$(BUILD_R) -GLANES=$(LANES)
+EXTRA_ARGS += --output-split 5000 --output-split-cfuncs 2000
 COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
 BUILD_ARGS += $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(shell nproc))
 

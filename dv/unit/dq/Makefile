@@ -1,4 +1,7 @@
 REPO := $(abspath ../../..)
+# Sources are named relative to this folder, so that a copy of the tree
+# generates the same C++ and its objects come from the compiler cache
+SOURCES := ../../..
 SIM ?= verilator
 TOPLEVEL_LANG ?= verilog
 TOPLEVEL := prs_dq
@@ -11,15 +14,16 @@ export BUILD_R LANES
 PYTHON ?= python3
 
 # RTL_ROOT points at a copy of the tree to run a planted fault against this bench.
-RTL_ROOT ?= $(REPO)
+RTL_ROOT ?= $(SOURCES)
 SIM_BUILD ?= $(REPO)/build/dq/sim_build_r$(BUILD_R)_l$(LANES)
 VERILOG_SOURCES := $(RTL_ROOT)/rtl/common/prs_fifo.v \
                    $(RTL_ROOT)/rtl/common/prs_ram_sp.v \
                    $(addprefix $(RTL_ROOT)/,$(shell cat $(REPO)/rtl/dq/files.f)) \
-                   $(addprefix $(REPO)/,$(shell cat $(REPO)/dv/checkers/dq.f))
+                   $(addprefix $(SOURCES)/,$(shell cat $(REPO)/dv/checkers/dq.f))
 
 EXTRA_ARGS += +incdir+$(RTL_ROOT)/rtl/include --assert --x-assign unique --x-initial unique \
               -GBUILD_R=$(BUILD_R) -GLANES=$(LANES)
+EXTRA_ARGS += --output-split 5000 --output-split-cfuncs 2000
 PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
 BUILD_ARGS += $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(shell nproc))
 
