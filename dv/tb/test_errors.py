@@ -41,8 +41,12 @@ def set_scale(image, tile_index, entry, bits):
 
 # DESCRIPTOR FIELDS
 
-def field_cases():
-    """(name, edit, code, offset) for every descriptor check, in check order."""
+def field_cases(build_r=0):
+    """(name, edit, code, offset) for every descriptor check, in check order.
+
+    AFFINE and RESIDUALS are legal in build R, so there FLAGS bits 5 and 6
+    take their places in the list.
+    """
     def batch_k(batch, k):
         def edit(d):
             d.batch, d.k = batch, k
@@ -65,7 +69,9 @@ def field_cases():
         ("scale 3", set_field("scale", 3), jb.ERR_SCALE, 0x02),
         ("flags bit 4", add_field("flags", 0x10), jb.ERR_FLAGS, 0x03),
         ("flags bit 7", add_field("flags", 0x80), jb.ERR_FLAGS, 0x03),
+        ("flags bit 5", add_field("flags", 0x20), jb.ERR_FLAGS, 0x03) if build_r else
         ("AFFINE in build D", add_field("flags", jb.FLAG_AFFINE), jb.ERR_FLAGS, 0x03),
+        ("flags bit 6", add_field("flags", 0x40), jb.ERR_FLAGS, 0x03) if build_r else
         ("RESIDUALS in build D", add_field("flags", jb.FLAG_RESIDUALS), jb.ERR_FLAGS, 0x03),
         ("N 0", set_field("n", 0), jb.ERR_N, 0x04),
         ("N 65,537", set_field("n", 65537), jb.ERR_N, 0x04),
@@ -101,7 +107,7 @@ async def descriptor_fields(tb, part, every_full=False):
     scratchpad. Then two descriptors with two bad fields each, where the field
     checked first must be reported.
     """
-    cases = field_cases()
+    cases = field_cases(tb.config.build_r)
     chosen = list(range(part, len(cases), 3))
     for index in chosen:
         name, edit, code, offset = cases[index]
