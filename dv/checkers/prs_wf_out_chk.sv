@@ -1,37 +1,62 @@
 // Bound checker of the weight fetch output queue.
-module prs_wf_out_chk (
-    input wire clk,
-    input wire rst_n,
-    input wire queue_push,
-    input wire queue_ready,
-    input wire rd_valid_s2,
-    input wire out_free,
-    input wire queue_valid
+module prs_wf_out_chk #(
+    parameter integer DEPTH   = 3,
+    parameter integer COUNT_W = 2
+) (
+    input wire               clk,
+    input wire               rst_n,
+    input wire               push,
+    input wire               pop,
+    input wire               valid,
+    input wire [  DEPTH-1:0] write_sel,
+    input wire [  DEPTH-1:0] read_sel,
+    input wire [COUNT_W-1:0] count
 );
 
   // Disable iff samples rst_n on the clock, which the design flops use asynchronously.
   /* verilator lint_off SYNCASYNCNET */
 
-  // OUTPUT CREDIT
-  a_queue_never_refuses :
-  assert property (@(posedge clk) disable iff (!rst_n) !(queue_push && !queue_ready));
+  // The write pointer leads the read pointer by the count.
+  wire [DEPTH-1:0] read_ahead_1 = {read_sel[DEPTH-2:0], read_sel[DEPTH-1]};
+  wire [DEPTH-1:0] read_ahead_2 = {read_ahead_1[DEPTH-2:0], read_ahead_1[DEPTH-1]};
+  wire [DEPTH-1:0] write_expected = (count == 2'd1) ? read_ahead_1
+      : (count == 2'd2) ? read_ahead_2 : read_sel;
 
-  // ORDER
-  // A read beat may skip the queue only when nothing older waits in it.
-  a_bypass_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (rd_valid_s2 && !queue_push) |-> out_free && !queue_valid);
+  // OUTPUT CREDIT
+  // The drain credit leaves an entry for every beat read from the banks.
+  a_push_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> (count < DEPTH[COUNT_W-1:0]));
+
+  a_pop_has_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> (count != {COUNT_W{1'b0}}));
+
+  // POINTERS
+  a_valid_count :
+  assert property (@(posedge clk) disable iff (!rst_n) valid == (count != {COUNT_W{1'b0}}));
+
+  a_write_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(write_sel));
+
+  a_read_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(read_sel));
+
+  a_pointer_distance :
+  assert property (@(posedge clk) disable iff (!rst_n) write_sel == write_expected);
 
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
 
-bind prs_wf_out prs_wf_out_chk u_prs_wf_out_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .queue_push (prs_wf_queue_push),
-    .queue_ready(prs_wf_queue_ready),
-    .rd_valid_s2(prs_wf_rd_valid_s2),
-    .out_free   (prs_wf_out_free),
-    .queue_valid(prs_wf_queue_valid)
+bind prs_wf_out prs_wf_out_chk #(
+    .DEPTH  (DEPTH),
+    .COUNT_W(COUNT_W)
+) u_prs_wf_out_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .push     (prs_wf_push),
+    .pop      (prs_wf_pop),
+    .valid    (prs_wf_valid),
+    .write_sel(prs_wf_write_sel),
+    .read_sel (prs_wf_read_sel),
+    .count    (prs_wf_count)
 );

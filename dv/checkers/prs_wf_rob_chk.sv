@@ -6,28 +6,31 @@ module prs_wf_rob_chk #(
     parameter integer BURST_BEATS = 16,
     parameter integer SLOT_W      = 5,
     parameter integer BEAT_W      = 4,
-    parameter integer FLIGHT_W    = 5
+    parameter integer FLIGHT_W    = 5,
+    parameter integer SKID_DEPTH  = 3
 ) (
-    input wire                         clk,
-    input wire                         rst_n,
-    input wire                         flush,
-    input wire                         alloc,
-    input wire [           SLOT_W-1:0] alloc_slot,
-    input wire [            SLOTS-1:0] slot_busy,
-    input wire [            SLOTS-1:0] slot_pend,
-    input wire [         FLIGHT_W-1:0] flight,
-    input wire                         flight_full,
-    input wire                         beat_ready,
-    input wire                         r_valid_s1,
-    input wire [           SLOT_W-1:0] r_slot_s1,
-    input wire [           BEAT_W-1:0] r_beat_s1,
-    input wire                         drain_go,
-    input wire                         drain_room,
-    input wire [    SLOT_W+BEAT_W-1:0] drain_entry,
-    input wire [                  1:0] bank_write,
-    input wire [  2*(ENTRY_W - 1)-1:0] bank_waddr,
-    input wire [                  1:0] skid_push,
-    input wire [                  1:0] skid_in_ready
+    input wire                       clk,
+    input wire                       rst_n,
+    input wire                       flush,
+    input wire                       alloc,
+    input wire [         SLOT_W-1:0] alloc_slot,
+    input wire [          SLOTS-1:0] slot_busy,
+    input wire [          SLOTS-1:0] slot_pend,
+    input wire [       FLIGHT_W-1:0] flight,
+    input wire                       flight_full,
+    input wire                       beat_ready,
+    input wire                       r_valid_s1,
+    input wire [         SLOT_W-1:0] r_slot_s1,
+    input wire [         BEAT_W-1:0] r_beat_s1,
+    input wire                       drain_go,
+    input wire                       drain_room,
+    input wire [  SLOT_W+BEAT_W-1:0] drain_entry,
+    input wire [                1:0] bank_write,
+    input wire [2*(ENTRY_W - 1)-1:0] bank_waddr,
+    input wire [                1:0] skid_push,
+    input wire [                1:0] skid_in_ready,
+    input wire [   2*SKID_DEPTH-1:0] skid_read_sel,
+    input wire [   2*SKID_DEPTH-1:0] skid_write_sel
 );
 
   localparam [FLIGHT_W-1:0] FLIGHT_MAX = FLIGHT[FLIGHT_W-1:0];
@@ -55,6 +58,17 @@ module prs_wf_rob_chk #(
       end
     end
   end
+
+  // SKID POINTERS
+  wire skid_onehot = $onehot(
+      skid_read_sel[0+:SKID_DEPTH]
+  ) && $onehot(
+      skid_read_sel[SKID_DEPTH+:SKID_DEPTH]
+  ) && $onehot(
+      skid_write_sel[0+:SKID_DEPTH]
+  ) && $onehot(
+      skid_write_sel[SKID_DEPTH+:SKID_DEPTH]
+  );
 
   // Disable iff samples rst_n on the clock, which the design flops use asynchronously.
   /* verilator lint_off SYNCASYNCNET */
@@ -108,6 +122,9 @@ module prs_wf_rob_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ((skid_push[0] && !skid_in_ready[0]) || (skid_push[1] && !skid_in_ready[1])) == 1'b0);
 
+  a_skid_pointers_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_onehot);
+
   a_no_read_on_written_bank :
   assert property (@(posedge clk) disable iff (!rst_n) drain_go |-> !bank_write[drain_entry[0]]);
 
@@ -126,26 +143,29 @@ bind prs_wf_rob prs_wf_rob_chk #(
     .BURST_BEATS(BURST_BEATS),
     .SLOT_W     (SLOT_W),
     .BEAT_W     (BEAT_W),
-    .FLIGHT_W   (FLIGHT_W)
+    .FLIGHT_W   (FLIGHT_W),
+    .SKID_DEPTH (SKID_DEPTH)
 ) u_prs_wf_rob_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .flush        (prs_wf_flush),
-    .alloc        (prs_wf_alloc),
-    .alloc_slot   (prs_wf_alloc_slot),
-    .slot_busy    (prs_wf_slot_busy),
-    .slot_pend    (prs_wf_slot_pend),
-    .flight       (prs_wf_flight),
-    .flight_full  (prs_wf_flight_full),
-    .beat_ready   (prs_wf_beat_ready),
-    .r_valid_s1   (prs_wf_r_valid_s1),
-    .r_slot_s1    (prs_wf_r_slot_s1),
-    .r_beat_s1    (prs_wf_r_beat_s1),
-    .drain_go     (prs_wf_drain_go),
-    .drain_room   (prs_wf_drain_room),
-    .drain_entry  (prs_wf_drain_entry),
-    .bank_write   (prs_wf_bank_write),
-    .bank_waddr   ({prs_wf_bank_waddr[1], prs_wf_bank_waddr[0]}),
-    .skid_push    ({g_bank[1].push, g_bank[0].push}),
-    .skid_in_ready({g_bank[1].skid_in_ready, g_bank[0].skid_in_ready})
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .flush         (prs_wf_flush),
+    .alloc         (prs_wf_alloc),
+    .alloc_slot    (prs_wf_alloc_slot),
+    .slot_busy     (prs_wf_slot_busy),
+    .slot_pend     (prs_wf_slot_pend),
+    .flight        (prs_wf_flight),
+    .flight_full   (prs_wf_flight_full),
+    .beat_ready    (prs_wf_beat_ready),
+    .r_valid_s1    (prs_wf_r_valid_s1),
+    .r_slot_s1     (prs_wf_r_slot_s1),
+    .r_beat_s1     (prs_wf_r_beat_s1),
+    .drain_go      (prs_wf_drain_go),
+    .drain_room    (prs_wf_drain_room),
+    .drain_entry   (prs_wf_drain_entry),
+    .bank_write    (prs_wf_bank_write),
+    .bank_waddr    ({prs_wf_bank_waddr[1], prs_wf_bank_waddr[0]}),
+    .skid_push     ({g_bank[1].push, g_bank[0].push}),
+    .skid_in_ready ({g_bank[1].skid_in_ready, g_bank[0].skid_in_ready}),
+    .skid_read_sel ({g_bank[1].skid_read_sel, g_bank[0].skid_read_sel}),
+    .skid_write_sel({g_bank[1].skid_write_sel, g_bank[0].skid_write_sel})
 );

@@ -1,4 +1,4 @@
-// Weight fetch output queue with a registered beat stream.
+// Weight fetch output queue, read through to the beat stream.
 module prs_wf_out #(
     parameter integer DATA_W = 512
 ) (
@@ -17,78 +17,109 @@ module prs_wf_out #(
     // BEAT STREAM
     output reg               prs_wf_valid,
     input  wire              prs_dec_wf_ready,
-    output reg  [DATA_W-1:0] prs_wf_data,
-    output reg  [       1:0] prs_wf_resp,
-    output reg               prs_wf_last,
-    output reg               prs_wf_slot
+    output wire [DATA_W-1:0] prs_wf_data,
+    output wire [       1:0] prs_wf_resp,
+    output wire              prs_wf_last,
+    output wire              prs_wf_slot
 );
 
   localparam integer BEAT_PAYLOAD_W = DATA_W + 4;
-  localparam integer QUEUE_DEPTH = 2;
-  localparam integer QUEUE_CNT_W = 2;
-  localparam integer CAPACITY = QUEUE_DEPTH + 1;  // queue and output register
+  localparam integer DEPTH = 3;
+  localparam integer COUNT_W = 2;
 
-  // HOLD QUEUE
+  // QUEUE STATE
+  // The pointers are one-hot, so the head is an AND-OR of the entries.
+  reg [DEPTH-1:0] prs_wf_write_sel;
+  reg [DEPTH-1:0] prs_wf_read_sel;
+  reg [COUNT_W-1:0] prs_wf_count;
+
+  wire prs_wf_push = prs_wf_rd_valid_s2;
   wire prs_wf_pop = prs_wf_valid && prs_dec_wf_ready;
-  wire prs_wf_out_free = !prs_wf_valid || prs_wf_pop;
-  wire prs_wf_queue_valid;
-  // The drain credit keeps the queue from overflowing (see the checker).
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire prs_wf_queue_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [BEAT_PAYLOAD_W-1:0] prs_wf_queue_head;
-  wire [QUEUE_CNT_W-1:0] prs_wf_queue_count;
+  wire [     COUNT_W-1:0] prs_wf_count_d = prs_wf_count + {{(COUNT_W - 1) {1'b0}}, prs_wf_push}
+      - {{(COUNT_W - 1) {1'b0}}, prs_wf_pop};
   wire [BEAT_PAYLOAD_W-1:0] prs_wf_rd_payload_s2 = {
     prs_wf_rd_job_s2, prs_wf_rd_last_s2, prs_wf_rd_resp_s2, prs_wf_rd_data_s2
   };
 
-  // A read beat bypasses the queue only when the queue is empty, to keep order.
-  wire prs_wf_queue_push = prs_wf_rd_valid_s2 && (prs_wf_queue_valid || !prs_wf_out_free);
-  wire prs_wf_queue_pop = prs_wf_queue_valid && prs_wf_out_free;
-
-  prs_fifo #(
-      .WIDTH(BEAT_PAYLOAD_W),
-      .DEPTH(QUEUE_DEPTH),
-      .CNT_W(QUEUE_CNT_W)
-  ) u_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (prs_wf_flush),
-      .in_valid (prs_wf_queue_push),
-      .in_ready (prs_wf_queue_ready),
-      .in_data  (prs_wf_rd_payload_s2),
-      .out_valid(prs_wf_queue_valid),
-      .out_ready(prs_wf_queue_pop),
-      .out_data (prs_wf_queue_head),
-      .count    (prs_wf_queue_count)
-  );
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prs_wf_write_sel <= {{(DEPTH - 1) {1'b0}}, 1'b1};
+      prs_wf_read_sel  <= {{(DEPTH - 1) {1'b0}}, 1'b1};
+      prs_wf_count     <= {COUNT_W{1'b0}};
+      prs_wf_valid     <= 1'b0;
+    end else if (prs_wf_flush) begin
+      prs_wf_write_sel <= {{(DEPTH - 1) {1'b0}}, 1'b1};
+      prs_wf_read_sel  <= {{(DEPTH - 1) {1'b0}}, 1'b1};
+      prs_wf_count     <= {COUNT_W{1'b0}};
+      prs_wf_valid     <= 1'b0;
+    end else begin
+      if (prs_wf_push) begin
+        prs_wf_write_sel <= {prs_wf_write_sel[DEPTH-2:0], prs_wf_write_sel[DEPTH-1]};
+      end
+      if (prs_wf_pop) begin
+        prs_wf_read_sel <= {prs_wf_read_sel[DEPTH-2:0], prs_wf_read_sel[DEPTH-1]};
+      end
+      prs_wf_count <= prs_wf_count_d;
+      prs_wf_valid <= (prs_wf_count_d != {COUNT_W{1'b0}});
+    end
+  end
 
   // DRAIN CREDIT
   // Counts only registered state, so the consumer ready never reaches the
-  // reorder buffer RAMs in the same cycle.
-  wire [2:0] prs_wf_held = {2'b00, prs_wf_valid} + {1'b0, prs_wf_queue_count}
-      + {2'b00, prs_wf_rd_valid_s2};
-  assign prs_wf_drain_room = (prs_wf_held < CAPACITY[2:0]);
+  // reorder buffer RAMs in the same cycle. A beat read from the banks always
+  // finds a free entry.
+  wire [COUNT_W:0] prs_wf_held = {1'b0, prs_wf_count} + {{COUNT_W{1'b0}}, prs_wf_rd_valid_s2};
+  assign prs_wf_drain_room = (prs_wf_held < DEPTH[COUNT_W:0]);
 
-  // OUTPUT REGISTER
-  wire prs_wf_load = prs_wf_queue_valid || prs_wf_rd_valid_s2;
-  wire [BEAT_PAYLOAD_W-1:0] prs_wf_load_payload = prs_wf_queue_valid ? prs_wf_queue_head
-      : prs_wf_rd_payload_s2;
+  // ENTRIES
+  // Each entry loads whole on its own gated clock, so its flops need no
+  // enable mux.
+  reg [BEAT_PAYLOAD_W-1:0] prs_wf_head;
+  wire [DEPTH*BEAT_PAYLOAD_W-1:0] prs_wf_entries;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prs_wf_valid <= 1'b0;
-    end else if (prs_wf_flush) begin
-      prs_wf_valid <= 1'b0;
-    end else if (prs_wf_out_free) begin
-      prs_wf_valid <= prs_wf_load;
+  genvar entry;
+  generate
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_entry
+      wire load = prs_wf_push && prs_wf_write_sel[entry];
+      reg [BEAT_PAYLOAD_W-1:0] held_beat;
+
+`ifdef PRS_WF_FORMAL
+      // The proof has a single clock, so it sees the gated entry as a flop
+      // with an enable.
+      always @(posedge clk) begin
+        if (load) begin
+          held_beat <= prs_wf_rd_payload_s2;
+        end
+      end
+`else
+      wire gclk;
+
+      prs_clk_gate u_gate (
+          .clk (clk),
+          .en  (load),
+          .gclk(gclk)
+      );
+
+      always @(posedge gclk) begin
+        held_beat <= prs_wf_rd_payload_s2;
+      end
+`endif
+
+      assign prs_wf_entries[entry*BEAT_PAYLOAD_W+:BEAT_PAYLOAD_W] = held_beat;
+    end
+  endgenerate
+
+  // HEAD
+  integer index;
+
+  always @(*) begin
+    prs_wf_head = {BEAT_PAYLOAD_W{1'b0}};
+    for (index = 0; index < DEPTH; index = index + 1) begin
+      prs_wf_head = prs_wf_head | (prs_wf_entries[index*BEAT_PAYLOAD_W+:BEAT_PAYLOAD_W]
+          & {BEAT_PAYLOAD_W{prs_wf_read_sel[index]}});
     end
   end
 
-  always @(posedge clk) begin
-    if (prs_wf_out_free && prs_wf_load) begin
-      {prs_wf_slot, prs_wf_last, prs_wf_resp, prs_wf_data} <= prs_wf_load_payload;
-    end
-  end
+  assign {prs_wf_slot, prs_wf_last, prs_wf_resp, prs_wf_data} = prs_wf_head;
 
 endmodule

@@ -48,14 +48,13 @@ module prs_wf_rob #(
   localparam integer BANK_AW = ENTRY_W - 1;
   localparam integer SKID_W = BANK_AW + DATA_W;
   localparam [SKID_CNT_W-1:0] SKID_FULL = SKID_DEPTH[SKID_CNT_W-1:0];
-  localparam integer SKID_PTR_W = 2;
-  localparam [SKID_PTR_W-1:0] SKID_LAST = SKID_DEPTH[SKID_PTR_W-1:0] - 1'b1;
+  localparam [SKID_DEPTH-1:0] SKID_FIRST = {{(SKID_DEPTH - 1) {1'b0}}, 1'b1};
   localparam integer FLIGHT_W = $clog2(FLIGHT + 1);
   localparam [FLIGHT_W-1:0] FLIGHT_MAX = FLIGHT[FLIGHT_W-1:0];
 
   // SLOT TABLE
   reg [  SLOTS-1:0] prs_wf_slot_pend;
-  reg [ BEAT_W-1:0] prs_wf_slot_len   [  0:SLOTS-1];
+  reg [ BEAT_W-1:0] prs_wf_slot_len   [0:SLOTS-1];
   reg [  SLOTS-1:0] prs_wf_slot_job;
   reg [  SLOTS-1:0] prs_wf_slot_final;
 
@@ -63,8 +62,8 @@ module prs_wf_rob #(
   reg [ENTRIES-1:0] prs_wf_beat_err;
 
   // R PLACEMENT STATE
-  reg [  LAP_W-1:0] prs_wf_id_lap     [    0:IDS-1];
-  reg [ BEAT_W-1:0] prs_wf_id_beat    [    0:IDS-1];
+  reg [  LAP_W-1:0] prs_wf_id_lap     [  0:IDS-1];
+  reg [ BEAT_W-1:0] prs_wf_id_beat    [  0:IDS-1];
 
   // DRAIN STATE
   reg [ SLOT_W-1:0] prs_wf_drain_slot;
@@ -191,17 +190,17 @@ module prs_wf_rob #(
       wire [BANK_AW-1:0] in_addr = prs_wf_w_entry_s2[ENTRY_W-1:1];
 
       // SKID
-      // Each skid entry loads whole on its own gated clock, so its flops need
-      // no enable mux. The skid presses one entry early, so it never takes a
-      // beat while full.
+      // Each entry loads whole on its own gated clock, and one-hot pointers make
+      // the bank write data one AND-OR of the held entries and the s2 beat. The
+      // skid presses one entry early, so it never takes a beat while full.
       reg [SKID_DEPTH-1:0] skid_held;
-      reg [SKID_PTR_W-1:0] skid_rd;
-      reg [SKID_PTR_W-1:0] skid_wr;
-      wire [SKID_W-1:0] skid_entry[0:SKID_DEPTH-1];
+      reg [SKID_DEPTH-1:0] skid_read_sel;
+      reg [SKID_DEPTH-1:0] skid_write_sel;
+      wire [SKID_DEPTH*SKID_W-1:0] skid_entries;
       wire [SKID_DEPTH-1:0] skid_match;
+      wire [SKID_DEPTH-1:0] skid_head_sel = skid_read_sel & skid_held;
       wire [SKID_CNT_W-1:0] skid_count;
       wire skid_valid = |skid_held;
-      wire [SKID_W-1:0] skid_head = skid_entry[skid_rd];
       // A full skid always writes, so it never refuses a beat (see the checker).
       /* verilator lint_off UNUSEDSIGNAL */
       wire skid_in_ready = (skid_count != SKID_FULL);
@@ -212,16 +211,20 @@ module prs_wf_rob #(
       wire write = candidate && (!drain_here || skid_press);
       wire push = in_valid && !(write && !skid_valid);
       wire pop = skid_valid && write;
-      wire [BANK_AW-1:0] write_addr;
-      wire [DATA_W-1:0] write_data;
+      reg [SKID_W-1:0] write_entry;
+      wire [BANK_AW-1:0] write_addr = write_entry[DATA_W+:BANK_AW];
+      wire [DATA_W-1:0] write_data = write_entry[DATA_W-1:0];
 
       reg [SKID_CNT_W-1:0] held_sum;
       integer held_index;
 
       always @(*) begin
         held_sum = {SKID_CNT_W{1'b0}};
+        write_entry = {in_addr, prs_wf_w_data_s2} & {SKID_W{!skid_valid}};
         for (held_index = 0; held_index < SKID_DEPTH; held_index = held_index + 1) begin
           held_sum = held_sum + {{(SKID_CNT_W - 1) {1'b0}}, skid_held[held_index]};
+          write_entry = write_entry | (skid_entries[held_index*SKID_W+:SKID_W]
+              & {SKID_W{skid_head_sel[held_index]}});
         end
       end
 
@@ -229,28 +232,27 @@ module prs_wf_rob #(
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          skid_held <= {SKID_DEPTH{1'b0}};
-          skid_rd   <= {SKID_PTR_W{1'b0}};
-          skid_wr   <= {SKID_PTR_W{1'b0}};
+          skid_held      <= {SKID_DEPTH{1'b0}};
+          skid_read_sel  <= SKID_FIRST;
+          skid_write_sel <= SKID_FIRST;
         end else if (prs_wf_flush) begin
-          skid_held <= {SKID_DEPTH{1'b0}};
-          skid_rd   <= {SKID_PTR_W{1'b0}};
-          skid_wr   <= {SKID_PTR_W{1'b0}};
+          skid_held      <= {SKID_DEPTH{1'b0}};
+          skid_read_sel  <= SKID_FIRST;
+          skid_write_sel <= SKID_FIRST;
         end else begin
+          skid_held <= (skid_held | (skid_write_sel & {SKID_DEPTH{push}}))
+              & ~(skid_read_sel & {SKID_DEPTH{pop}});
           if (push) begin
-            skid_held[skid_wr] <= 1'b1;
-            skid_wr <= (skid_wr == SKID_LAST) ? {SKID_PTR_W{1'b0}} : skid_wr + 1'b1;
+            skid_write_sel <= {skid_write_sel[SKID_DEPTH-2:0], skid_write_sel[SKID_DEPTH-1]};
           end
           if (pop) begin
-            skid_held[skid_rd] <= 1'b0;
-            skid_rd <= (skid_rd == SKID_LAST) ? {SKID_PTR_W{1'b0}} : skid_rd + 1'b1;
+            skid_read_sel <= {skid_read_sel[SKID_DEPTH-2:0], skid_read_sel[SKID_DEPTH-1]};
           end
         end
       end
 
       for (entry = 0; entry < SKID_DEPTH; entry = entry + 1) begin : g_skid
-        localparam [SKID_PTR_W-1:0] SELF = entry;
-        wire load = push && (skid_wr == SELF);
+        wire load = push && skid_write_sel[entry];
         reg [SKID_W-1:0] held_beat;
 
 `ifdef PRS_WF_FORMAL
@@ -275,15 +277,13 @@ module prs_wf_rob #(
         end
 `endif
 
-        assign skid_entry[entry] = held_beat;
+        assign skid_entries[entry*SKID_W+:SKID_W] = held_beat;
         assign skid_match[entry] = skid_held[entry] && (held_beat[DATA_W+:BANK_AW] == read_addr);
       end
 
       assign prs_wf_drain_in_skid[bank] = |skid_match;
 
       // BANK
-      assign write_addr = skid_valid ? skid_head[DATA_W+:BANK_AW] : in_addr;
-      assign write_data = skid_valid ? skid_head[DATA_W-1:0] : prs_wf_w_data_s2;
       assign prs_wf_bank_write[bank] = write;
       assign prs_wf_bank_block[bank] = drain_here && write;
       assign prs_wf_bank_waddr[bank] = write_addr;
