@@ -22,6 +22,8 @@ module prs_act_chk #(
     input wire              prs_act_idle,
     input wire              prs_act_tag_valid,
     input wire              prs_act_tag_pop,
+    input wire [ADDR_W-1:0] prs_act_tag_addr,
+    input wire              prs_act_halt,
     input wire [      16:0] prs_act_occupancy,
     input wire [      15:0] prs_act_head,
     input wire              prs_act_quant_valid_s3,
@@ -82,6 +84,37 @@ module prs_act_chk #(
   a_r_last :
   assert property (@(posedge clk) disable iff (!rst_n)
       prs_seq_act_r_valid |-> (prs_seq_act_r_last == prs_act_tag_pop));
+
+  // The pop side tracks the burst addresses from the job records, so each
+  // popped tag must name the address its burst was requested at. Beats after
+  // an error are dropped unread, and the check stops with the halt.
+  logic [ADDR_W-1:0] ar_queue[$];
+  logic              expected_valid;
+  logic [ADDR_W-1:0] expected_addr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_queue.delete();
+    end else if (prs_seq_flush) begin
+      ar_queue.delete();
+    end else begin
+      if (prs_act_tag_pop && (ar_queue.size() != 0)) begin
+        void'(ar_queue.pop_front());
+      end
+      if (prs_act_ar_valid && prs_seq_act_ar_ready) begin
+        ar_queue.push_back(prs_act_ar_addr);
+      end
+    end
+  end
+
+  always_comb begin
+    expected_valid = (ar_queue.size() != 0);
+    expected_addr  = expected_valid ? ar_queue[0] : '0;
+  end
+
+  a_tag_addr :
+  assert property (@(posedge clk) disable iff (!rst_n || prs_seq_flush || prs_act_halt)
+      prs_act_tag_pop |-> (expected_valid && (prs_act_tag_addr == expected_addr)));
 
   a_idle_means_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -164,6 +197,8 @@ bind prs_act prs_act_chk #(
     .prs_act_idle          (prs_act_idle),
     .prs_act_tag_valid     (prs_act_tag_valid),
     .prs_act_tag_pop       (prs_act_tag_pop),
+    .prs_act_tag_addr      (prs_act_tag_addr),
+    .prs_act_halt          (prs_act_halt),
     .prs_act_occupancy     (prs_act_occupancy),
     .prs_act_head          (prs_act_head),
     .prs_act_quant_valid_s3(prs_act_quant_valid_s3),

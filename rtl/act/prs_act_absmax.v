@@ -131,26 +131,26 @@ module prs_act_absmax (
     end
   end
 
+  // The stage registers below load on every cycle and are read only under
+  // their valid. The pipeline never stalls, so an enable would only add a mux
+  // per flop.
   always @(posedge clk) begin
-    if (take) begin
-      prs_act_data_s1  <= prs_seq_act_r_data;
-      prs_act_rerr_s1  <= (prs_seq_act_r_resp != PRS_RESP_OKAY);
-      prs_act_addr_s1  <= prs_act_tag_addr + {{(ADDR_W - LEN_W - 6) {1'b0}}, burst_beat, 6'd0};
-      prs_act_slot_s1  <= prs_act_tag_slot;
-      prs_act_token_s1 <= prs_act_tag_token;
-      prs_act_pass_s1  <= prs_act_tag_pass;
-      prs_act_first_s1 <= (prs_act_tag_beat == {BEAT_W{1'b0}}) && (burst_beat == {LEN_W{1'b0}});
-      prs_act_tlast_s1 <= prs_act_tag_tlast && burst_end;
-      prs_act_jlast_s1 <= prs_act_tag_jlast && burst_end;
-      prs_act_count_s1 <= (prs_act_tag_tlast && burst_end) ? prs_act_tag_nlast : 6'd32;
-    end
+    prs_act_data_s1  <= prs_seq_act_r_data;
+    prs_act_rerr_s1  <= (prs_seq_act_r_resp != PRS_RESP_OKAY);
+    prs_act_addr_s1  <= prs_act_tag_addr + {{(ADDR_W - LEN_W - 6) {1'b0}}, burst_beat, 6'd0};
+    prs_act_slot_s1  <= prs_act_tag_slot;
+    prs_act_token_s1 <= prs_act_tag_token;
+    prs_act_pass_s1  <= prs_act_tag_pass;
+    prs_act_first_s1 <= (prs_act_tag_beat == {BEAT_W{1'b0}}) && (burst_beat == {LEN_W{1'b0}});
+    prs_act_tlast_s1 <= prs_act_tag_tlast && burst_end;
+    prs_act_jlast_s1 <= prs_act_tag_jlast && burst_end;
+    prs_act_count_s1 <= (prs_act_tag_tlast && burst_end) ? prs_act_tag_nlast : 6'd32;
   end
 
   // STAGE 2: LANE DECODE
   reg prs_act_valid_s2;
   reg [PRS_BEAT_W-1:0] prs_act_data_s2;
   reg [LANES_PER_BEAT-1:0] prs_act_mask_s2;
-  reg [LANES_PER_BEAT*KEY_W-1:0] prs_act_key_s2;
   reg [LANES_PER_BEAT-1:0] prs_act_bad_s2;
   reg prs_act_rerr_s2;
   reg [ADDR_W-1:0] prs_act_addr_s2;
@@ -162,18 +162,12 @@ module prs_act_absmax (
   reg prs_act_jlast_s2;
 
   reg [LANES_PER_BEAT-1:0] mask_s1;
-  reg [LANES_PER_BEAT*KEY_W-1:0] key_s1;
   reg [LANES_PER_BEAT-1:0] bad_s1;
 
   always @(*) begin
     for (lane = 0; lane < LANES_PER_BEAT; lane = lane + 1) begin
       mask_s1[lane] = (lane < prs_act_count_s1);
       bad_s1[lane]  = mask_s1[lane] && (prs_act_data_s1[lane*VALUE_W+7+:8] == EXP_MAX);
-      if (mask_s1[lane] && !bad_s1[lane] && (prs_act_data_s1[lane*VALUE_W+7+:8] != 8'd0)) begin
-        key_s1[lane*KEY_W+:KEY_W] = prs_act_data_s1[lane*VALUE_W+:KEY_W];
-      end else begin
-        key_s1[lane*KEY_W+:KEY_W] = {KEY_W{1'b0}};
-      end
     end
   end
 
@@ -188,20 +182,17 @@ module prs_act_absmax (
   end
 
   always @(posedge clk) begin
-    if (prs_act_valid_s1) begin
-      prs_act_data_s2  <= prs_act_data_s1;
-      prs_act_mask_s2  <= mask_s1;
-      prs_act_key_s2   <= key_s1;
-      prs_act_bad_s2   <= bad_s1;
-      prs_act_rerr_s2  <= prs_act_rerr_s1;
-      prs_act_addr_s2  <= prs_act_addr_s1;
-      prs_act_slot_s2  <= prs_act_slot_s1;
-      prs_act_token_s2 <= prs_act_token_s1;
-      prs_act_pass_s2  <= prs_act_pass_s1;
-      prs_act_first_s2 <= prs_act_first_s1;
-      prs_act_tlast_s2 <= prs_act_tlast_s1;
-      prs_act_jlast_s2 <= prs_act_jlast_s1;
-    end
+    prs_act_data_s2  <= prs_act_data_s1;
+    prs_act_mask_s2  <= mask_s1;
+    prs_act_bad_s2   <= bad_s1;
+    prs_act_rerr_s2  <= prs_act_rerr_s1;
+    prs_act_addr_s2  <= prs_act_addr_s1;
+    prs_act_slot_s2  <= prs_act_slot_s1;
+    prs_act_token_s2 <= prs_act_token_s1;
+    prs_act_pass_s2  <= prs_act_pass_s1;
+    prs_act_first_s2 <= prs_act_first_s1;
+    prs_act_tlast_s2 <= prs_act_tlast_s1;
+    prs_act_jlast_s2 <= prs_act_jlast_s1;
   end
 
   // STAGE 3: FIRST BAD VALUE, MAX TO FOUR
@@ -214,6 +205,7 @@ module prs_act_absmax (
   reg prs_act_pass_s3;
   reg prs_act_jlast_s3;
 
+  reg [LANES_PER_BEAT*KEY_W-1:0] key_s2;
   reg [16*KEY_W-1:0] level1_s2;
   reg [8*KEY_W-1:0] level2_s2;
   reg [4*KEY_W-1:0] level3_s2;
@@ -223,10 +215,20 @@ module prs_act_absmax (
   integer group;
 
   always @(*) begin
+    // keys of finite values in K, zero for the rest
+    for (lane = 0; lane < LANES_PER_BEAT; lane = lane + 1) begin
+      if (prs_act_mask_s2[lane] && !prs_act_bad_s2[lane] &&
+          (prs_act_data_s2[lane*VALUE_W+7+:8] != 8'd0)) begin
+        key_s2[lane*KEY_W+:KEY_W] = prs_act_data_s2[lane*VALUE_W+:KEY_W];
+      end else begin
+        key_s2[lane*KEY_W+:KEY_W] = {KEY_W{1'b0}};
+      end
+    end
+
     for (lane = 0; lane < 16; lane = lane + 1) begin
       level1_s2[lane*KEY_W+:KEY_W] =
-          (prs_act_key_s2[(2*lane)*KEY_W+:KEY_W] > prs_act_key_s2[(2*lane+1)*KEY_W+:KEY_W]) ?
-          prs_act_key_s2[(2*lane)*KEY_W+:KEY_W] : prs_act_key_s2[(2*lane+1)*KEY_W+:KEY_W];
+          (key_s2[(2*lane)*KEY_W+:KEY_W] > key_s2[(2*lane+1)*KEY_W+:KEY_W]) ?
+          key_s2[(2*lane)*KEY_W+:KEY_W] : key_s2[(2*lane+1)*KEY_W+:KEY_W];
     end
     for (lane = 0; lane < 8; lane = lane + 1) begin
       level2_s2[lane*KEY_W+:KEY_W] =
@@ -268,21 +270,19 @@ module prs_act_absmax (
   end
 
   always @(posedge clk) begin
-    if (prs_act_valid_s2) begin
-      prs_act_quad_s3     <= level3_s2;
-      prs_act_bad_s3      <= |prs_act_bad_s2;
-      prs_act_bad_lane_s3 <= bad_lane_s2;
-      prs_act_rerr_s3     <= prs_act_rerr_s2;
-      prs_act_addr_s3     <= prs_act_addr_s2;
-      prs_act_pass_s3     <= prs_act_pass_s2;
-      prs_act_jlast_s3    <= prs_act_jlast_s2;
-      prs_act_data_s3     <= prs_act_data_s2;
-      prs_act_mask_s3     <= prs_act_mask_s2;
-      prs_act_slot_s3     <= prs_act_slot_s2;
-      prs_act_token_s3    <= prs_act_token_s2;
-      prs_act_first_s3    <= prs_act_first_s2;
-      prs_act_tlast_s3    <= prs_act_tlast_s2;
-    end
+    prs_act_quad_s3     <= level3_s2;
+    prs_act_bad_s3      <= |prs_act_bad_s2;
+    prs_act_bad_lane_s3 <= bad_lane_s2;
+    prs_act_rerr_s3     <= prs_act_rerr_s2;
+    prs_act_addr_s3     <= prs_act_addr_s2;
+    prs_act_pass_s3     <= prs_act_pass_s2;
+    prs_act_jlast_s3    <= prs_act_jlast_s2;
+    prs_act_data_s3     <= prs_act_data_s2;
+    prs_act_mask_s3     <= prs_act_mask_s2;
+    prs_act_slot_s3     <= prs_act_slot_s2;
+    prs_act_token_s3    <= prs_act_token_s2;
+    prs_act_first_s3    <= prs_act_first_s2;
+    prs_act_tlast_s3    <= prs_act_tlast_s2;
   end
 
   // An error response ranks before any value of its beat.
@@ -349,13 +349,11 @@ module prs_act_absmax (
   end
 
   always @(posedge clk) begin
-    if (prs_act_valid_s3) begin
-      prs_act_beat_max_s4 <= (pair_low_s3 > pair_high_s3) ? pair_low_s3 : pair_high_s3;
-      prs_act_slot_s4     <= prs_act_slot_s3;
-      prs_act_token_s4    <= prs_act_token_s3;
-      prs_act_first_s4    <= prs_act_first_s3;
-      prs_act_tlast_s4    <= prs_act_tlast_s3;
-    end
+    prs_act_beat_max_s4 <= (pair_low_s3 > pair_high_s3) ? pair_low_s3 : pair_high_s3;
+    prs_act_slot_s4     <= prs_act_slot_s3;
+    prs_act_token_s4    <= prs_act_token_s3;
+    prs_act_first_s4    <= prs_act_first_s3;
+    prs_act_tlast_s4    <= prs_act_tlast_s3;
     if (prs_act_valid_s4) begin
       token_max <= run_max_s4;
     end

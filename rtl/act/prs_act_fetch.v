@@ -56,16 +56,16 @@ module prs_act_fetch (
   localparam integer TAG_CNT_W = 5;
 
   // TAG FIELDS
-  localparam integer TAG_ADDR = 0;
-  localparam integer TAG_LEN = TAG_ADDR + ADDR_W;
+  // Tags carry neither the address nor the size of a token's last beat. The
+  // pop side takes both from the job record of the head tag's slot.
+  localparam integer TAG_LEN = 0;
   localparam integer TAG_BEAT = TAG_LEN + LEN_W;
   localparam integer TAG_TOKEN = TAG_BEAT + BEAT_W;
   localparam integer TAG_SLOT = TAG_TOKEN + TOKEN_W;
   localparam integer TAG_PASS = TAG_SLOT + 1;
   localparam integer TAG_TLAST = TAG_PASS + 1;
   localparam integer TAG_JLAST = TAG_TLAST + 1;
-  localparam integer TAG_NLAST = TAG_JLAST + 1;
-  localparam integer TAG_W = TAG_NLAST + NLAST_W;
+  localparam integer TAG_W = TAG_JLAST + 1;
 
   // STATES
   localparam [1:0] ST_IDLE = 2'd0;
@@ -111,11 +111,14 @@ module prs_act_fetch (
   input wire prs_seq_flush;
   output reg prs_act_idle;
 
-  // JOB RECORD OF THE COMMAND SLOT
+  // JOB RECORDS
   /* verilator lint_off UNUSEDSIGNAL */  // the unit reads four fields of the record
   wire [PRS_JI_W-1:0] record = prs_seq_act_slot ? prs_seq_job_info[2*PRS_JI_W-1:PRS_JI_W]
                                                 : prs_seq_job_info[PRS_JI_W-1:0];
   /* verilator lint_on UNUSEDSIGNAL */
+  reg [2*ADDR_W-1:0] slot_base_r;  // fields of both records, a cycle late
+  reg [2*32-1:0] slot_stride_r;
+  reg [2*5-1:0] slot_k_low_r;
 
   assign prs_act_accept       = prs_seq_act_valid && prs_act_cmd_ready;
   assign prs_act_accept_batch = record[PRS_JI_BATCH+:4];
@@ -132,7 +135,6 @@ module prs_act_fetch (
   reg [BEAT_W:0] beats_r;  // beats per token
   reg [BEAT_W:0] remain_r;  // beats of the current pass still to request
   reg [BEAT_W-1:0] beat_r;
-  reg [NLAST_W-1:0] nlast_r;
   reg [TOKEN_W-1:0] token_r;
   reg pass_r;
   reg reserved_r;
@@ -160,7 +162,6 @@ module prs_act_fetch (
   wire [TAG_W-1:0] tag_in;
   wire [TAG_W-1:0] tag_out;
 
-  assign tag_in[TAG_ADDR+:ADDR_W]   = cur_addr_r;
   assign tag_in[TAG_LEN+:LEN_W]     = burst_beats[LEN_W-1:0] - 1'b1;
   assign tag_in[TAG_BEAT+:BEAT_W]   = beat_r;
   assign tag_in[TAG_TOKEN+:TOKEN_W] = token_r;
@@ -168,7 +169,6 @@ module prs_act_fetch (
   assign tag_in[TAG_PASS]           = pass_r;
   assign tag_in[TAG_TLAST]          = token_end;
   assign tag_in[TAG_JLAST]          = job_end;
-  assign tag_in[TAG_NLAST+:NLAST_W] = nlast_r;
 
   // BURST TAGS
   prs_fifo #(
@@ -188,7 +188,6 @@ module prs_act_fetch (
       .count    (tag_count)
   );
 
-  assign prs_act_tag_addr  = tag_out[TAG_ADDR+:ADDR_W];
   assign prs_act_tag_len   = tag_out[TAG_LEN+:LEN_W];
   assign prs_act_tag_beat  = tag_out[TAG_BEAT+:BEAT_W];
   assign prs_act_tag_token = tag_out[TAG_TOKEN+:TOKEN_W];
@@ -196,7 +195,10 @@ module prs_act_fetch (
   assign prs_act_tag_pass  = tag_out[TAG_PASS];
   assign prs_act_tag_tlast = tag_out[TAG_TLAST];
   assign prs_act_tag_jlast = tag_out[TAG_JLAST];
-  assign prs_act_tag_nlast = tag_out[TAG_NLAST+:NLAST_W];
+
+  // A token of K values ends with a beat of K mod 32 values, or 32.
+  wire [4:0] head_k_low = slot_k_low_r[prs_act_tag_slot*5+:5];
+  assign prs_act_tag_nlast = (head_k_low == 5'd0) ? 6'd32 : {1'b0, head_k_low};
 
   // ISSUE
   always @(posedge clk or negedge rst_n) begin
@@ -215,7 +217,6 @@ module prs_act_fetch (
       beats_r           <= {(BEAT_W + 1) {1'b0}};
       remain_r          <= {(BEAT_W + 1) {1'b0}};
       beat_r            <= {BEAT_W{1'b0}};
-      nlast_r           <= {NLAST_W{1'b0}};
       token_r           <= {TOKEN_W{1'b0}};
       pass_r            <= 1'b0;
       reserved_r        <= 1'b0;
@@ -248,7 +249,6 @@ module prs_act_fetch (
         state    <= ST_RUN;
         beats_r  <= k_r[15:5] + {10'd0, (k_r[4:0] != 5'd0)};
         remain_r <= k_r[15:5] + {10'd0, (k_r[4:0] != 5'd0)};
-        nlast_r  <= {1'b0, k_r[4:0] - 5'd1} + 6'd1;
       end
 
       if (issue) begin
@@ -295,13 +295,11 @@ module prs_act_fetch (
       prs_act_occupancy <= {SPACE_W{1'b0}};
       job_bytes_r       <= {SPACE_W{1'b0}};
       space_fit_r       <= 1'b0;
-      qbuf_used_r       <= {QBUF_W{1'b0}};
     end else if (prs_seq_flush) begin
       prs_act_base      <= 32'd0;
       prs_act_head      <= 16'd0;
       prs_act_occupancy <= {SPACE_W{1'b0}};
       space_fit_r       <= 1'b0;
-      qbuf_used_r       <= {QBUF_W{1'b0}};
     end else begin
       if (prs_act_accept) begin
         prs_act_base[prs_seq_act_slot*16+:16] <= prs_act_head;
@@ -315,8 +313,75 @@ module prs_act_fetch (
       end
       prs_act_occupancy <= prs_act_occupancy + (reserve ? job_bytes_r : {SPACE_W{1'b0}}) -
                            (prs_tbl_free_valid ? prs_tbl_free_bytes : {SPACE_W{1'b0}});
+    end
+  end
+
+  // BUFFER ROOM
+  // The pop is counted a cycle late because with 96 lanes it comes from the
+  // scratchpad write grant, which follows the table builder's read address.
+  // The count is then high for a cycle, which can only hold a burst back.
+  reg buf_pop_r;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_pop_r   <= 1'b0;
+      qbuf_used_r <= {QBUF_W{1'b0}};
+    end else if (prs_seq_flush) begin
+      buf_pop_r   <= 1'b0;
+      qbuf_used_r <= {QBUF_W{1'b0}};
+    end else begin
+      buf_pop_r <= prs_act_buf_pop;
       qbuf_used_r <= qbuf_used_r + ((issue && pass_r) ? {5'd0, burst_beats} : {QBUF_W{1'b0}}) -
-                     {{(QBUF_W - 1) {1'b0}}, prs_act_buf_pop};
+                     {{(QBUF_W - 1) {1'b0}}, buf_pop_r};
+    end
+  end
+
+  // TAG ADDRESS
+  // The record of a job holds from its command until its completion, which
+  // comes after its last beat, so the pop side can read the base, stride and
+  // K of the head tag's slot. It reads them from a copy taken a cycle late,
+  // which keeps the record inputs off the path into the intake. Beats after
+  // an error are dropped and the flush restarts the tracking.
+  reg head_fresh;  // head tag starts a job
+  reg [ADDR_W-1:0] head_token_addr;
+  reg [ADDR_W-1:0] head_addr;
+
+  always @(posedge clk) begin
+    slot_base_r <= {
+      prs_seq_job_info[PRS_JI_W+PRS_JI_X_ADDR+:ADDR_W], prs_seq_job_info[PRS_JI_X_ADDR+:ADDR_W]
+    };
+    slot_stride_r <= {
+      prs_seq_job_info[PRS_JI_W+PRS_JI_X_STRIDE+:32], prs_seq_job_info[PRS_JI_X_STRIDE+:32]
+    };
+    slot_k_low_r <= {prs_seq_job_info[PRS_JI_W+PRS_JI_K+:5], prs_seq_job_info[PRS_JI_K+:5]};
+  end
+
+  wire [ADDR_W-1:0] head_x_addr = slot_base_r[prs_act_tag_slot*ADDR_W+:ADDR_W];
+  wire [ADDR_W-1:0] head_stride = {{(ADDR_W - 32) {1'b0}}, slot_stride_r[prs_act_tag_slot*32+:32]};
+  wire [ADDR_W-1:0] head_token_start = head_fresh ? head_x_addr : head_token_addr;
+
+  assign prs_act_tag_addr = head_fresh ? head_x_addr : head_addr;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_fresh      <= 1'b1;
+      head_token_addr <= {ADDR_W{1'b0}};
+      head_addr       <= {ADDR_W{1'b0}};
+    end else if (prs_seq_flush) begin
+      head_fresh <= 1'b1;
+    end else if (prs_act_tag_pop) begin
+      head_fresh <= prs_act_tag_jlast;
+      if (!prs_act_tag_tlast) begin
+        head_token_addr <= head_token_start;
+        head_addr       <= prs_act_tag_addr +
+                           {{(ADDR_W - LEN_W - 7) {1'b0}}, {1'b0, prs_act_tag_len} + 5'd1, 6'd0};
+      end else if (prs_act_tag_pass) begin
+        head_token_addr <= head_token_start + head_stride;
+        head_addr       <= head_token_start + head_stride;
+      end else begin
+        head_token_addr <= head_token_start;
+        head_addr       <= head_token_start;
+      end
     end
   end
 

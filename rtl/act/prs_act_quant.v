@@ -55,7 +55,7 @@ module prs_act_quant (
   input wire [SLOT_TOKENS*VALUE_W-1:0] prs_act_absmax;
   output reg prs_act_q_valid_s10;
   output reg [VALUES*Q_W-1:0] prs_act_q_s10;
-  output reg [SLOT_TOKENS*TSUM_W-1:0] prs_act_tsum;
+  output wire [SLOT_TOKENS*TSUM_W-1:0] prs_act_tsum;
   output reg [SLOT_TOKENS-1:0] prs_act_tsum_done;
   input wire prs_act_accept;
   input wire prs_seq_act_slot;
@@ -388,9 +388,37 @@ module prs_act_quant (
     end
   end
 
+  // PER-TOKEN SUMS
+  // Each token's sum is written on its own gated clock, as one whole entry.
+  wire tsum_write = sum_valid[1] && tlast_s12;
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < SLOT_TOKENS; entry = entry + 1) begin : g_tsum
+      localparam [TOKEN_W:0] INDEX = entry;
+      wire gclk_tsum;
+      reg [TSUM_W-1:0] sum;
+
+      prs_clk_gate u_gate (
+          .clk (clk),
+          .en  (tsum_write && (index_s12 == INDEX)),
+          .gclk(gclk_tsum)
+      );
+
+      always @(posedge gclk_tsum or negedge rst_n) begin
+        if (!rst_n) begin
+          sum <= {TSUM_W{1'b0}};
+        end else begin
+          sum <= token_sum_s12;
+        end
+      end
+
+      assign prs_act_tsum[entry*TSUM_W+:TSUM_W] = sum;
+    end
+  endgenerate
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prs_act_tsum      <= {(SLOT_TOKENS * TSUM_W) {1'b0}};
       prs_act_tsum_done <= {SLOT_TOKENS{1'b0}};
     end else if (prs_seq_flush) begin
       prs_act_tsum_done <= {SLOT_TOKENS{1'b0}};
@@ -398,8 +426,7 @@ module prs_act_quant (
       if (prs_act_accept) begin
         prs_act_tsum_done[prs_seq_act_slot*PRS_MAX_BATCH+:PRS_MAX_BATCH] <= {PRS_MAX_BATCH{1'b0}};
       end
-      if (sum_valid[1] && tlast_s12) begin
-        prs_act_tsum[index_s12*TSUM_W+:TSUM_W] <= token_sum_s12;
+      if (tsum_write) begin
         prs_act_tsum_done[index_s12] <= 1'b1;
       end
     end
