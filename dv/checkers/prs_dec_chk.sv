@@ -29,6 +29,7 @@ module prs_dec_chk #(
     prs_dec_st_loc,
     prs_seq_flush,
     lr_tile_end,
+    gb_skid,
     gb_count,
     gb_tiles,
     gb_sub_row,
@@ -79,6 +80,7 @@ module prs_dec_chk #(
   input wire [ADDR_W-1:0] prs_dec_st_loc;
   input wire prs_seq_flush;
   input wire lr_tile_end;
+  input wire gb_skid;
   input wire [8:0] gb_count;
   input wire [1:0] gb_tiles;
   input wire [1:0] gb_sub_row;
@@ -315,10 +317,20 @@ module prs_dec_chk #(
   gearbox_depth :
   assert property (@(posedge clk) disable iff (!rst_n) gb_count <= 9'(2 * LANES) && gb_tiles <= 2'd2);
   // Sub-rows after the first are written on a gated clock whose enable
-  // ignores lr_ready, which holds only while no lane row is offered.
+  // ignores lr_ready, which holds only while no lane row is offered. A lane
+  // row offered past the first sub-row has the next first sub-row in the skid.
   gearbox_sub_row_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   gb_sub_row != 2'd0 |-> !prs_dec_lr_valid);
+                   gb_sub_row != 2'd0 && prs_dec_lr_valid |-> gb_skid && LANES < PRS_SLICE_GROUPS);
+  gearbox_skid_behind_row :
+  assert property (@(posedge clk) disable iff (!rst_n) gb_skid |-> prs_dec_lr_valid);
+  gearbox_skid_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || prs_seq_flush)
+                   gb_skid && !prs_lut_lr_ready |=> gb_skid);
+  gearbox_skid_moves :
+  assert property (@(posedge clk) disable iff (!rst_n || prs_seq_flush)
+                   gb_skid && prs_lut_lr_ready |=> !gb_skid &&
+                   (prs_dec_lr_valid == (LANES == PRS_SLICE_GROUPS)));
   input_depth :
   assert property (@(posedge clk) disable iff (!rst_n) in_count <= 2'd2);
   input_taken :
@@ -361,6 +373,7 @@ bind prs_dec prs_dec_chk #(
     .prs_dec_st_loc      (prs_dec_st_loc),
     .prs_seq_flush       (prs_seq_flush),
     .lr_tile_end         (lr_tile_end),
+    .gb_skid             (gb_skid),
     .gb_count            (gb_count),
     .gb_tiles            (gb_tiles),
     .gb_sub_row          (gb_sub_row),

@@ -201,21 +201,21 @@ module prs_dec #(
   wire [1:0] sub_index = (SUBS == 1) ? 2'd0 : sub;
   wire first_sub = (sub_index == 2'd0);
 
-  reg [7:0] beat_groups;
-  reg [7:0] sub_groups;
+  // The sub-beat size and the end of the part come from registers, so the
+  // gearbox room test sees the sub-beat count early.
+  reg [7:0] cur_sub_groups;  // groups of a full weight sub-beat
+  reg cur_sub_end;  // the groups left fit in one sub-beat
 
-  always @(*) begin
-    case (cur_pack)
-      PRS_PACK_2BIT: beat_groups = PRS_GPB_2BIT[7:0];
-      PRS_PACK_5T: beat_groups = PRS_GPB_5T[7:0];
-      default: beat_groups = PRS_GPB_3OF4[7:0];
-    endcase
-    sub_groups = beat_groups / SUBS[7:0];
-  end
+  wire [1:0] nxt_pack = nxt_tc[PRS_TC_PACK+:2];
+  wire [7:0] nxt_beat_groups = (nxt_pack == PRS_PACK_2BIT) ? PRS_GPB_2BIT[7:0] :
+                               (nxt_pack == PRS_PACK_5T) ? PRS_GPB_5T[7:0] :
+                               PRS_GPB_3OF4[7:0];
+  wire [7:0] nxt_sub_groups = nxt_beat_groups / SUBS[7:0];
+  wire [14:0] nxt_sub_groups_wide = {7'd0, nxt_sub_groups};
 
-  wire [14:0] sub_groups_wide = {7'd0, sub_groups};
-  wire sub_end = (cur_groups_left <= sub_groups_wide);
-  wire [8:0] sub_count = sub_end ? {1'b0, cur_groups_left[7:0]} : {1'b0, sub_groups};
+  wire [14:0] sub_groups_wide = {7'd0, cur_sub_groups};
+  wire sub_end = cur_sub_end;
+  wire [8:0] sub_count = sub_end ? {1'b0, cur_groups_left[7:0]} : {1'b0, cur_sub_groups};
   wire last_sub = (part != PART_WEIGHT) || (sub_index == LAST_SUB) || sub_end;
 
   wire sc_in_ready;
@@ -496,6 +496,21 @@ module prs_dec #(
     end
   end
 
+  // SUB-BEAT COUNT
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_sub_groups <= 8'd0;
+      cur_sub_end    <= 1'b1;
+    end else if (!prs_seq_flush) begin
+      if (cur_load) begin
+        cur_sub_groups <= nxt_sub_groups;
+        cur_sub_end    <= (nxt_groups <= nxt_sub_groups_wide);
+      end else if (commit && (part == PART_WEIGHT)) begin
+        cur_sub_end <= (cur_groups_left <= {sub_groups_wide[13:0], 1'b0});
+      end
+    end
+  end
+
   // METADATA OUTPUTS
   /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] sc_count;  // checker tap
@@ -577,6 +592,7 @@ module prs_dec #(
   // The tile-end tag and the occupancy counts are read by the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   wire lr_tile_end;
+  wire gb_skid;
   wire [8:0] gb_count;
   wire [1:0] gb_tiles;
   wire [1:0] gb_sub_row;
@@ -600,6 +616,7 @@ module prs_dec #(
       .lr_ready      (prs_lut_lr_ready),
       .lr_data       (prs_dec_lr_data),
       .lr_tile_end   (lr_tile_end),
+      .skid_valid    (gb_skid),
       .queue_count   (gb_count),
       .tile_count    (gb_tiles),
       .sub_row       (gb_sub_row)

@@ -1,4 +1,4 @@
-// Five-trit byte decode by successive steps of powers of three.
+// Five-trit byte decode into base-three digits.
 module prs_dec_5t (
     code,
     trits
@@ -22,26 +22,45 @@ module prs_dec_5t (
     end
   endfunction
 
-  // DIGITS FROM THE TOP
-  // Each remainder is below the next step's range, so its top bits are zero.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [1:0] digit4 = (code >= 8'd162) ? 2'd2 : (code >= 8'd81) ? 2'd1 : 2'd0;
-  wire [7:0] rest4 = code - ((code >= 8'd162) ? 8'd162 : (code >= 8'd81) ? 8'd81 : 8'd0);
+  // UPPER DIGITS
+  // The code is compared with the eight multiples of 27 at once, which is
+  // shorter than taking the top digits off one after the other.
+  // Low bits of 27 * k for k = 8 down to 1
+  localparam [39:0] MULTIPLE_LOW = {5'd24, 5'd29, 5'd2, 5'd7, 5'd12, 5'd17, 5'd22, 5'd27};
 
-  wire [6:0] part3 = rest4[6:0];
-  wire [1:0] digit3 = (part3 >= 7'd54) ? 2'd2 : (part3 >= 7'd27) ? 2'd1 : 2'd0;
-  wire [6:0] rest3 = part3 - ((part3 >= 7'd54) ? 7'd54 : (part3 >= 7'd27) ? 7'd27 : 7'd0);
+  wire [7:0] above;
+  reg [4:0] base;
+  integer m;
 
-  wire [4:0] part2 = rest3[4:0];
+  genvar t;
+  generate
+    for (t = 0; t < 8; t = t + 1) begin : g_above
+      assign above[t] = (code >= 8'd27 * (t + 1));
+    end
+  endgenerate
+
+  always @(*) begin
+    base = 5'd0;
+    for (m = 0; m < 8; m = m + 1) begin
+      if (above[m]) begin
+        base = MULTIPLE_LOW[5*m+:5];
+      end
+    end
+  end
+
+  wire digit3_one = (above[0] && !above[1]) || (above[3] && !above[4]) || (above[6] && !above[7]);
+  wire digit3_two = (above[1] && !above[2]) || (above[4] && !above[5]) || above[7];
+  wire [1:0] digit4 = above[5] ? 2'd2 : above[2] ? 2'd1 : 2'd0;
+  wire [1:0] digit3 = digit3_two ? 2'd2 : digit3_one ? 2'd1 : 2'd0;
+
+  // LOWER DIGITS
+  // Each remainder is below the next step's range, so only its low bits are formed.
+  wire [4:0] part2 = code[4:0] - base;
   wire [1:0] digit2 = (part2 >= 5'd18) ? 2'd2 : (part2 >= 5'd9) ? 2'd1 : 2'd0;
-  wire [4:0] rest2 = part2 - ((part2 >= 5'd18) ? 5'd18 : (part2 >= 5'd9) ? 5'd9 : 5'd0);
-
-  wire [3:0] part1 = rest2[3:0];
+  wire [3:0] part1 = part2[3:0] - ((part2 >= 5'd18) ? 4'd2 : (part2 >= 5'd9) ? 4'd9 : 4'd0);
   wire [1:0] digit1 = (part1 >= 4'd6) ? 2'd2 : (part1 >= 4'd3) ? 2'd1 : 2'd0;
-  wire [3:0] rest1 = part1 - ((part1 >= 4'd6) ? 4'd6 : (part1 >= 4'd3) ? 4'd3 : 4'd0);
+  wire [1:0] digit0 = part1[1:0] - ((part1 >= 4'd6) ? 2'd2 : (part1 >= 4'd3) ? 2'd3 : 2'd0);
 
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign trits = {trit(digit4), trit(digit3), trit(digit2), trit(digit1), trit(rest1[1:0])};
+  assign trits = {trit(digit4), trit(digit3), trit(digit2), trit(digit1), trit(digit0)};
 
 endmodule

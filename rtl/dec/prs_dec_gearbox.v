@@ -17,6 +17,7 @@ module prs_dec_gearbox #(
     lr_ready,
     lr_data,
     lr_tile_end,
+    skid_valid,
     queue_count,
     tile_count,
     sub_row
@@ -30,6 +31,8 @@ module prs_dec_gearbox #(
   localparam integer SUBS = PRS_SLICE_GROUPS / LANES;
   localparam integer CAP = 2 * LANES;  // groups held
   localparam integer CNT_W = 9;
+  localparam integer POP_W = $clog2(LANES + 1);  // groups one sub-row takes
+  localparam integer KEPT_W = $clog2(CAP + 1);  // groups held
   localparam integer RUNS = (LANES == PRS_SLICE_GROUPS) ? 3 : 2;  // lane thirds one sub-row meets
   localparam integer SUB_LANES = LANES * GW;
   localparam [1:0] LAST_SUB = SUBS[1:0] - 2'd1;
@@ -49,6 +52,7 @@ module prs_dec_gearbox #(
   input wire lr_ready;
   output wire [PRS_LROW_W-1:0] lr_data;
   output reg lr_tile_end;  // last lane row of a tile
+  output reg skid_valid;  // first sub-row of the next lane row waits behind the offered one
   output reg [CNT_W-1:0] queue_count;
   output reg [1:0] tile_count;
   output reg [1:0] sub_row;
@@ -116,24 +120,34 @@ module prs_dec_gearbox #(
   end
 
   // QUEUE
+  // A first sub-row goes to the output or, while a lane row is offered, to the
+  // skid, so the queue moves on register state alone and lr_ready drives only
+  // the output loads. Later sub-rows wait until no lane row is offered.
   reg [CAP*GW-1:0] queue;
   wire can_fire = head_valid && ({1'b0, need} <= queue_count);
-  wire fire = can_fire && (!lr_valid || lr_ready);
+  wire out_free = (sub_index == 2'd0) ? !skid_valid : !lr_valid;
+  wire fire = can_fire && out_free;
   wire [CNT_W-1:0] pop = fire ? {1'b0, need} : {CNT_W{1'b0}};
   wire [CNT_W-1:0] kept = queue_count - pop;
+  wire [CNT_W-1:0] kept_filled = kept + in_count;  // the push selects it after the add
 
   // The room test uses the pop of this cycle, so a beat that refills what a
-  // lane row takes is accepted in the same cycle. in_ready then follows
-  // lr_ready through a few gates.
-  wire room_now = (queue_count + in_count <= CAP[CNT_W-1:0]);
-  wire room_after = can_fire && (queue_count - {1'b0, need} + in_count <= CAP[CNT_W-1:0]);
+  // lane row takes is accepted in the same cycle. The free counts come from
+  // registers, and in_count meets only the compares.
+  wire [CNT_W-1:0] free_now = CAP[CNT_W-1:0] - queue_count;
+  wire [CNT_W-1:0] free_after = free_now + {1'b0, need};
+  wire room_now = (in_count <= free_now);
+  wire room_after = can_fire && (in_count <= free_after);
   wire shape_room = !in_first || (tile_count != 2'd2);
 
-  assign in_ready = shape_room && (room_now || (room_after && (!lr_valid || lr_ready)));
+  assign in_ready = shape_room && (room_now || (room_after && out_free));
 
-  wire [CAP*GW-1:0] popped = queue >> (GW * pop);
-  wire [CAP*GW-1:0] placed = {{(CAP - LANES) * GW{1'b0}}, in_groups} << (GW * kept);
-  wire [CAP-1:0] keep_mask = ~({CAP{1'b1}} << kept);
+  // The shifts take only the bits a pop or a fill can reach.
+  wire [POP_W-1:0] pop_short = pop[POP_W-1:0];
+  wire [KEPT_W-1:0] kept_short = kept[KEPT_W-1:0];
+  wire [CAP*GW-1:0] popped = queue >> (GW * pop_short);
+  wire [CAP*GW-1:0] placed = {{(CAP - LANES) * GW{1'b0}}, in_groups} << (GW * kept_short);
+  wire [CAP-1:0] keep_mask = ~({CAP{1'b1}} << kept_short);
   reg [CAP*GW-1:0] queue_next;
   integer g;
 
@@ -150,6 +164,10 @@ module prs_dec_gearbox #(
   // CONTROL
   wire shape_pop = fire && row_last && tile_done;
   wire shape_push = in_push && in_first;
+  wire first_fire = fire && (sub_index == 2'd0);
+  wire to_skid = first_fire && lr_valid && !lr_ready;
+  wire from_skid = skid_valid && lr_ready;
+  reg  skid_tile_end;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -162,6 +180,7 @@ module prs_dec_gearbox #(
       sub_row     <= 2'd0;
       lr_valid    <= 1'b0;
       lr_tile_end <= 1'b0;
+      skid_valid  <= 1'b0;
     end else if (clear) begin
       queue_count <= {CNT_W{1'b0}};
       tile_count  <= 2'd0;
@@ -172,8 +191,9 @@ module prs_dec_gearbox #(
       sub_row     <= 2'd0;
       lr_valid    <= 1'b0;
       lr_tile_end <= 1'b0;
+      skid_valid  <= 1'b0;
     end else begin
-      queue_count <= kept + (in_push ? in_count : {CNT_W{1'b0}});
+      queue_count <= in_push ? kept_filled : kept;
       tile_count  <= tile_count + {1'b0, shape_push} - {1'b0, shape_pop};
       if (shape_push) begin
         shape_wr <= !shape_wr;
@@ -185,15 +205,32 @@ module prs_dec_gearbox #(
         sub_row <= row_last ? 2'd0 : sub_index + 2'd1;
       end
       if (fire && row_last) begin
-        in_tile     <= !tile_done;
-        rows_left   <= rows_now - {7'd0, lr_rows};
-        lr_tile_end <= tile_done;
+        in_tile   <= !tile_done;
+        rows_left <= rows_now - {7'd0, lr_rows};
       end
+      if (fire && row_last && !to_skid) begin
+        lr_tile_end <= tile_done;
+      end else if (from_skid) begin
+        lr_tile_end <= skid_tile_end;
+      end
+
+      // With sub-rows the skid holds part of a lane row, which is not offered.
       if (fire && row_last) begin
         lr_valid <= 1'b1;
       end else if (lr_ready) begin
-        lr_valid <= 1'b0;
+        lr_valid <= (SUBS == 1) && skid_valid;
       end
+      if (to_skid) begin
+        skid_valid <= 1'b1;
+      end else if (lr_ready) begin
+        skid_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (to_skid) begin
+      skid_tile_end <= tile_done;
     end
   end
 
@@ -216,7 +253,9 @@ module prs_dec_gearbox #(
   genvar k;
   generate
     for (k = 0; k < RUNS; k = k + 1) begin : g_run
-      assign shifted[SUB_LANES*k+:SUB_LANES] = head << (GW * skip[k]);
+      wire [POP_W-1:0] skip_short = skip[k][POP_W-1:0];
+
+      assign shifted[SUB_LANES*k+:SUB_LANES] = head << (GW * skip_short);
     end
   endgenerate
 
@@ -234,6 +273,22 @@ module prs_dec_gearbox #(
     end
   end
 
+  // SKID
+  // The free skid loads the placed lanes on every cycle, so its clock enable
+  // comes from registers only.
+  wire skid_clk;
+  reg [SUB_LANES-1:0] skid;
+
+  prs_clk_gate u_skid_gate (
+      .clk (clk),
+      .en  (!skid_valid),
+      .gclk(skid_clk)
+  );
+
+  always @(posedge skid_clk) begin
+    skid <= lanes;
+  end
+
   // LANE ROW
   // Sub-rows after the first are written only while the row is not offered,
   // so their enables do not depend on lr_ready and can gate the clock.
@@ -244,8 +299,8 @@ module prs_dec_gearbox #(
 
       if (s == 0) begin : g_first
         always @(posedge clk) begin
-          if (fire && (sub_index == 2'd0)) begin
-            part <= lanes;
+          if (from_skid || (first_fire && !to_skid)) begin
+            part <= skid_valid ? skid : lanes;
           end
         end
       end else begin : g_rest
@@ -253,7 +308,7 @@ module prs_dec_gearbox #(
 
         prs_clk_gate u_gate (
             .clk (clk),
-            .en  (can_fire && (sub_index == s[1:0])),
+            .en  (fire && (sub_index == s[1:0])),
             .gclk(gclk)
         );
 
