@@ -1,21 +1,52 @@
-// Bound checker of the table load: spare and read copies of the lookup tables.
+// Bound checker of the table load: pair entries, spare and read copies of the lookup tables.
 module prs_lut_tables_chk #(
-    parameter integer DATA_W = 400
+    parameter integer LANES  = 96,
+    parameter integer VAL_W  = 10,
+    parameter integer DATA_W = 400,
+    parameter integer KEEP_W = 80
 ) (
-    input wire              clk,
-    input wire              rst_n,
-    input wire              prs_tbl_tw_valid,
-    input wire              prs_tbl_tdone,
-    input wire              prs_lut_load,
-    input wire              spare_full,
-    input wire              read_free,
-    input wire              last_read,
-    input wire              lookup_valid,
-    input wire [DATA_W-1:0] first_spare,
-    input wire [DATA_W-1:0] first_read,
-    input wire [DATA_W-1:0] last_spare,
-    input wire [DATA_W-1:0] last_read_copy
+    input wire clk,
+    input wire rst_n,
+    input wire prs_tbl_tw_valid,
+    input wire [DATA_W-1:0] prs_tbl_tw_data,
+    input wire prs_tbl_tdone,
+    input wire prs_lut_load,
+    input wire spare_full,
+    input wire read_free,
+    input wire last_read,
+    input wire lookup_valid
 );
+
+  // PAIR ENTRIES
+  // The array keeps entries 1 to 4 and 9, 18, 27 and 36 and forms every
+  // lookup as a sum of one of each. A written table must therefore have
+  // every other entry equal to that sum, modulo the entry width.
+  function automatic logic [VAL_W-1:0] entry_of(input logic [DATA_W-1:0] data, input int index);
+    return data[(index-1)*VAL_W+:VAL_W];
+  endfunction
+
+  function automatic bit entries_add_up(input logic [DATA_W-1:0] data);
+    int low_code, high_code, low, high;
+    logic [VAL_W-1:0] low_term, high_term;
+    for (int index = 1; index <= DATA_W / VAL_W; index++) begin
+      low_code = (40 + index) % 9;
+      high_code = (40 + index) / 9;
+      low = (low_code % 3 - 1) + 3 * (low_code / 3 - 1);
+      high = (high_code % 3 - 1) + 3 * (high_code / 3 - 1);
+      low_term = '0;
+      high_term = '0;
+      if (low > 0) low_term = entry_of(data, low);
+      if (low < 0) low_term = -entry_of(data, -low);
+      if (high > 0) high_term = entry_of(data, 9 * high);
+      if (entry_of(data, index) != VAL_W'(low_term + high_term)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  a_entries_add_up :
+  assert property (@(posedge clk) disable iff (!rst_n) prs_tbl_tw_valid |-> entries_add_up(
+      prs_tbl_tw_data
+  ));
 
   // HANDSHAKE
   // A table that waits in the spare copy is never written over or joined by
@@ -34,14 +65,27 @@ module prs_lut_tables_chk #(
 
   // COPY
   // The read copy takes the spare copy as it was before the edge, also when
-  // a table write lands in the spare copy at the same edge.
-  a_first_lane_copied :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      prs_lut_load |=> (first_read == $past(first_spare)));
+  // a table write lands in the spare copy at the same edge. Every lane is
+  // checked through the table instance of the array. The spare copy before
+  // the edge is kept in a register here, because $past of these hierarchical
+  // nets fired falsely under Verilator.
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      wire [KEEP_W-1:0] spare = u_tables.g_lane[lane].spare_q;
+      wire [KEEP_W-1:0] read = u_tables.g_lane[lane].read_q;
+      reg               loaded;
+      reg  [KEEP_W-1:0] spare_before;
 
-  a_last_lane_copied :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      prs_lut_load |=> (last_read_copy == $past(last_spare)));
+      always @(posedge clk) begin
+        loaded       <= prs_lut_load;
+        spare_before <= spare;
+      end
+
+      a_lane_copied :
+      assert property (@(posedge clk) disable iff (!rst_n) loaded |-> (read == spare_before));
+    end
+  endgenerate
 
   c_load_with_write :
   cover property (@(posedge clk) disable iff (!rst_n) prs_lut_load && prs_tbl_tw_valid);
@@ -55,19 +99,19 @@ module prs_lut_tables_chk #(
 endmodule
 
 bind prs_lut prs_lut_tables_chk #(
-    .DATA_W(PRS_TBL_DATA_W)
+    .LANES (LANES),
+    .VAL_W (PRS_TBL_VAL_W),
+    .DATA_W(PRS_TBL_DATA_W),
+    .KEEP_W(8 * PRS_TBL_VAL_W)
 ) u_prs_lut_tables_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .prs_tbl_tw_valid(prs_tbl_tw_valid),
+    .prs_tbl_tw_data (prs_tbl_tw_data),
     .prs_tbl_tdone   (prs_tbl_tdone),
     .prs_lut_load    (prs_lut_load),
     .spare_full      (u_ctrl.spare_full),
     .read_free       (u_ctrl.read_free),
     .last_read       (u_ctrl.last_read),
-    .lookup_valid    (u_ctrl.valid_q[3]),
-    .first_spare     (u_tables.g_lane[0].spare_q),
-    .first_read      (u_tables.g_lane[0].read_q),
-    .last_spare      (u_tables.g_lane[LANES-1].spare_q),
-    .last_read_copy  (u_tables.g_lane[LANES-1].read_q)
+    .lookup_valid    (u_ctrl.valid_q[3])
 );

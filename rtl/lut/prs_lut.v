@@ -42,7 +42,6 @@ module prs_lut #(
   localparam integer ACC_W = (BUILD_R != 0) ? PRS_ACC_W_R : PRS_ACC_W_D;
   localparam integer FRAC_W = (BUILD_R != 0) ? PRS_ACC_FRAC_R : 0;
   localparam integer LANE_W = 7;
-  localparam integer INDEX_W = 6;
   localparam integer ROW_W = 8;
   localparam integer ACC_ADDR_W = 8;
   localparam integer QUARTERS = PRS_SLICE_GROUPS / LANES;  // passes per tile and token
@@ -216,10 +215,11 @@ module prs_lut #(
   );
 
   // TILE BUFFER
-  wire [PRS_LROW_W-1:0] prs_lut_lrow_s2;
+  wire [USED_W-1:0] prs_lut_used_s2;
 
   prs_lut_tilebuf #(
       .LROW_W(PRS_LROW_W),
+      .USED_W(USED_W),
       .ROW_W (ROW_W)
   ) u_tilebuf (
       .clk                 (clk),
@@ -235,35 +235,26 @@ module prs_lut #(
       .prs_lut_rd_valid_s1 (prs_lut_rd_valid_s1),
       .prs_lut_rd_half_s1  (prs_lut_rd_half_s1),
       .prs_lut_rd_row_s1   (prs_lut_rd_row_s1),
-      .prs_lut_rd_data_s2  (prs_lut_lrow_s2)
+      .prs_lut_quarter_s2  (prs_lut_quarter_s2),
+      .prs_lut_rd_data_s2  (prs_lut_used_s2)
   );
 
-  // QUARTER SELECT
-  wire [USED_W-1:0] prs_lut_used_s2;
-
-  generate
-    if (QUARTERS == 1) begin : g_whole
-      assign prs_lut_used_s2 = prs_lut_lrow_s2;
-      /* verilator lint_off UNUSEDSIGNAL */  // one pass uses every lane
-      wire unused_quarter = |prs_lut_quarter_s2;
-      /* verilator lint_on UNUSEDSIGNAL */
-    end else begin : g_quarter
-      assign prs_lut_used_s2 = prs_lut_lrow_s2[prs_lut_quarter_s2*USED_W+:USED_W];
-    end
-  endgenerate
-
   // GROUP DECODE
-  wire [LANES*INDEX_W-1:0] prs_lut_index_s3;
-  wire [        LANES-1:0] prs_lut_neg_s3;
+  wire [LANES*3-1:0] prs_lut_low_s3;
+  wire [  LANES-1:0] prs_lut_low_neg_s3;
+  wire [LANES*3-1:0] prs_lut_high_s3;
+  wire [  LANES-1:0] prs_lut_high_neg_s3;
 
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       prs_lut_lane u_lane (
-          .clk             (clk),
-          .prs_lut_group_s2(prs_lut_used_s2[lane*PRS_GROUP_W+:PRS_GROUP_W]),
-          .prs_lut_index_s3(prs_lut_index_s3[lane*INDEX_W+:INDEX_W]),
-          .prs_lut_neg_s3  (prs_lut_neg_s3[lane])
+          .clk                (clk),
+          .prs_lut_group_s2   (prs_lut_used_s2[lane*PRS_GROUP_W+:PRS_GROUP_W]),
+          .prs_lut_low_s3     (prs_lut_low_s3[lane*3+:3]),
+          .prs_lut_low_neg_s3 (prs_lut_low_neg_s3[lane]),
+          .prs_lut_high_s3    (prs_lut_high_s3[lane*3+:3]),
+          .prs_lut_high_neg_s3(prs_lut_high_neg_s3[lane])
       );
     end
   endgenerate
@@ -282,18 +273,19 @@ module prs_lut #(
       .REPLICATE((QUARTERS == 1) ? 1 : 0),
       .LANE_W   (LANE_W),
       .VAL_W    (PRS_TBL_VAL_W),
-      .DATA_W   (PRS_TBL_DATA_W),
-      .INDEX_W  (INDEX_W)
+      .DATA_W   (PRS_TBL_DATA_W)
   ) u_tables (
-      .clk              (clk),
-      .prs_tbl_tw_valid (prs_tbl_tw_valid),
-      .prs_tbl_tw_lane  (prs_tbl_tw_lane),
-      .prs_tbl_tw_rep   (prs_tbl_tw_rep),
-      .prs_tbl_tw_data  (prs_tbl_tw_data),
-      .prs_lut_load     (prs_lut_load),
-      .prs_lut_index_s3 (prs_lut_index_s3),
-      .prs_lut_neg_s3   (prs_lut_neg_s3),
-      .prs_lut_lookup_s4(prs_lut_lookup_s4)
+      .clk                (clk),
+      .prs_tbl_tw_valid   (prs_tbl_tw_valid),
+      .prs_tbl_tw_lane    (prs_tbl_tw_lane),
+      .prs_tbl_tw_rep     (prs_tbl_tw_rep),
+      .prs_tbl_tw_data    (prs_tbl_tw_data),
+      .prs_lut_load       (prs_lut_load),
+      .prs_lut_low_s3     (prs_lut_low_s3),
+      .prs_lut_low_neg_s3 (prs_lut_low_neg_s3),
+      .prs_lut_high_s3    (prs_lut_high_s3),
+      .prs_lut_high_neg_s3(prs_lut_high_neg_s3),
+      .prs_lut_lookup_s4  (prs_lut_lookup_s4)
   );
 
   // ADDER TREES

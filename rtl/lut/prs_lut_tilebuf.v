@@ -1,8 +1,8 @@
 // Tile buffer: two lane-row-parity banks of single-port RAM with a write skid.
 module prs_lut_tilebuf #(
     parameter integer LROW_W   = 768,
-    parameter integer ROW_W    = 8,  // lane row within a tile
-    parameter integer WQ_DEPTH = 2
+    parameter integer USED_W   = 768,  // lane row bits read in one pass
+    parameter integer ROW_W    = 8     // lane row within a tile
 ) (
     input  wire              clk,
     input  wire              rst_n,
@@ -19,40 +19,86 @@ module prs_lut_tilebuf #(
     input  wire              prs_lut_rd_valid_s1,
     input  wire              prs_lut_rd_half_s1,
     input  wire [ ROW_W-1:0] prs_lut_rd_row_s1,
-    output wire [LROW_W-1:0] prs_lut_rd_data_s2
+    input  wire [       1:0] prs_lut_quarter_s2,
+    output reg  [USED_W-1:0] prs_lut_rd_data_s2
 );
 
   localparam integer BANK_ADDR_W = ROW_W;  // half and row / 2
-  localparam integer ENTRY_W = 1 + ROW_W + LROW_W;
+  localparam integer QUARTERS = LROW_W / USED_W;
+  localparam integer WQ_DEPTH = 2;  // slot pointers are one bit
   localparam integer CNT_W = 2;
 
   // WRITE QUEUE
-  wire               queue_valid;
-  wire               queue_pop;
-  wire [ENTRY_W-1:0] queue_head;
-  wire [  CNT_W-1:0] queue_count;
-  wire               queue_in_ready;
+  // Only the row address and the pointers are ordinary flops. Each entry's
+  // lane row loads on its own gated clock, so it needs no enable mux.
+  reg  [   CNT_W-1:0] queue_count;
+  reg                 write_slot;
+  reg                 head_slot;
+  wire [WQ_DEPTH-1:0] slot_half;
+  wire [   ROW_W-1:0] slot_row                                              [0:WQ_DEPTH-1];
+  wire [  LROW_W-1:0] slot_data                                             [0:WQ_DEPTH-1];
 
-  prs_fifo #(
-      .WIDTH(ENTRY_W),
-      .DEPTH(WQ_DEPTH),
-      .CNT_W(CNT_W)
-  ) u_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (prs_seq_flush),
-      .in_valid (prs_lut_wr_push),
-      .in_ready (queue_in_ready),
-      .in_data  ({prs_lut_wr_half, prs_lut_wr_row, prs_lut_wr_data}),
-      .out_valid(queue_valid),
-      .out_ready(queue_pop),
-      .out_data (queue_head),
-      .count    (queue_count)
-  );
+  wire                queue_valid = (queue_count != {CNT_W{1'b0}});
+  wire                queue_in_ready = (queue_count != WQ_DEPTH[CNT_W-1:0]);
+  wire                queue_pop;
+  wire                queue_push = prs_lut_wr_push && queue_in_ready;
 
-  wire              head_half = queue_head[ENTRY_W-1];
-  wire [ ROW_W-1:0] head_row = queue_head[LROW_W+:ROW_W];
-  wire [LROW_W-1:0] head_data = queue_head[LROW_W-1:0];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_count <= {CNT_W{1'b0}};
+      write_slot  <= 1'b0;
+      head_slot   <= 1'b0;
+    end else if (prs_seq_flush) begin
+      queue_count <= {CNT_W{1'b0}};
+      write_slot  <= 1'b0;
+      head_slot   <= 1'b0;
+    end else begin
+      queue_count <= queue_count + {{(CNT_W - 1) {1'b0}}, queue_push}
+          - {{(CNT_W - 1) {1'b0}}, queue_pop};
+      if (queue_push) begin
+        write_slot <= !write_slot;
+      end
+      if (queue_pop) begin
+        head_slot <= !head_slot;
+      end
+    end
+  end
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < WQ_DEPTH; slot = slot + 1) begin : g_slot
+      wire load = queue_push && (write_slot == slot);
+      wire slot_gclk;
+      reg held_half;
+      reg [ROW_W-1:0] held_index;
+      reg [LROW_W-1:0] held_row;
+
+      always @(posedge clk) begin
+        if (load) begin
+          held_half  <= prs_lut_wr_half;
+          held_index <= prs_lut_wr_row;
+        end
+      end
+
+      prs_clk_gate u_gate (
+          .clk (clk),
+          .en  (load),
+          .gclk(slot_gclk)
+      );
+
+      always @(posedge slot_gclk) begin
+        held_row <= prs_lut_wr_data;
+      end
+
+      assign slot_half[slot] = held_half;
+      assign slot_row[slot]  = held_index;
+      assign slot_data[slot] = held_row;
+    end
+  endgenerate
+
+  wire              head_half = slot_half[head_slot];
+  wire [ ROW_W-1:0] head_row = slot_row[head_slot];
+  wire [LROW_W-1:0] head_data = slot_data[head_slot];
   wire              head_bank = head_row[0];
 
   // BANK ARBITRATION
@@ -67,8 +113,7 @@ module prs_lut_tilebuf #(
   assign prs_lut_wr_done_half = head_half;
 
   // BANKS
-  wire [LROW_W-1:0] bank_data    [0:1];
-  reg               read_bank_s2;
+  wire [LROW_W-1:0] bank_data[0:1];
 
   genvar bank;
   generate
@@ -94,16 +139,37 @@ module prs_lut_tilebuf #(
   endgenerate
 
   // READ DATA
+  // The bank and the quarter are chosen in one select, so a quarter pass
+  // muxes only the lanes it uses.
+  reg read_bank_s2;
+
   always @(posedge clk) begin
     if (prs_lut_rd_valid_s1) begin
       read_bank_s2 <= read_bank;
     end
   end
 
-  assign prs_lut_rd_data_s2 = bank_data[read_bank_s2];
+  generate
+    if (QUARTERS == 1) begin : g_whole
+      always @(*) begin
+        prs_lut_rd_data_s2 = read_bank_s2 ? bank_data[1] : bank_data[0];
+      end
 
-  /* verilator lint_off UNUSEDSIGNAL */  // the queue is never pushed while full
-  wire unused_in_ready = queue_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+      /* verilator lint_off UNUSEDSIGNAL */  // one pass uses every lane
+      wire unused_quarter = |prs_lut_quarter_s2;
+      /* verilator lint_on UNUSEDSIGNAL */
+    end else begin : g_quarter
+      integer part;
+
+      always @(*) begin
+        prs_lut_rd_data_s2 = {USED_W{1'b0}};
+        for (part = 0; part < 2 * QUARTERS; part = part + 1) begin
+          prs_lut_rd_data_s2 = prs_lut_rd_data_s2 | ({USED_W{
+            (prs_lut_quarter_s2 == part[2:1]) && (read_bank_s2 == part[0])
+          }} & bank_data[part%2][(part/2)*USED_W+:USED_W]);
+        end
+      end
+    end
+  endgenerate
 
 endmodule
