@@ -37,7 +37,13 @@ module prs_dq_chk #(
     input wire              ret_busy,
     input wire              row_result,
     input wire              group_result,
-    input wire              beat_held
+    input wire              beat_held,
+    input wire              bq_bypass,
+    input wire              bq_ram_write,
+    input wire [       1:0] bq_stage_count,
+    input wire              bq_rd_pending,
+    input wire [       4:0] bq_ram_count,
+    input wire [       2:0] bq_head_count
 );
 
   // RESET
@@ -181,7 +187,25 @@ module prs_dq_chk #(
   a_w_from_held_beat :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) prs_dq_w_valid |-> beat_held);
 
+  // BUNDLE QUEUE
+  // Every bundle is in exactly one place: the stage, the RAM, the read
+  // in flight or the head FIFO. A read reserves its place in the head FIFO
+  // when it is issued.
+  a_bq_occupancy :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      bundle_count == {3'd0, bq_stage_count} + bq_ram_count + {4'd0, bq_rd_pending} +
+      {2'd0, bq_head_count});
+
+  a_bq_write_room :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) bq_ram_write |-> (bq_ram_count < 5'd16));
+
+  a_bq_head_room :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0 || prs_seq_flush)
+      (bq_bypass || bq_rd_pending) |-> (bq_head_count < 3'd3));
+
   // COVER
+  c_bq_backlog :
+  cover property (@(posedge clk) bq_ram_write && bq_ram_count != 5'd0);
   c_error_response :
   cover property (@(posedge clk) prs_seq_dq_b_valid && outstanding > 5'd1);
   c_pair_stall :
@@ -229,5 +253,12 @@ bind prs_dq prs_dq_chk #(
     .ret_busy           (u_fp.ret_busy),
     .row_result         (u_fp.row_valid),
     .group_result       (u_fp.group_valid),
-    .beat_held          (u_write.beat_held)
+    .beat_held          (u_write.beat_held),
+    .bq_bypass          (u_bundles.bypass),
+    .bq_ram_write       (u_bundles.ram_write),
+    .bq_stage_count     (u_bundles.stage_count),
+    .bq_rd_pending      (u_bundles.rd_pending),
+    .bq_ram_count       (u_bundles.ram_count),
+    .bq_head_count      (u_bundles.head_count)
 );
+

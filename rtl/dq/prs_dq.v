@@ -123,7 +123,7 @@ module prs_dq #(
   end
 
   // TILE COMMAND RING
-  reg [PRS_TC_W-1:0] tc_ring[0:TC_SLOTS-1];
+  wire [PRS_TC_W-1:0] tc_ring[0:TC_SLOTS-1];
   reg [TC_PTR_W-1:0] tc_wr_ptr;
   reg [TC_PTR_W-1:0] tc_sc_ptr;
   reg [TC_PTR_W-1:0] tc_pr_ptr;
@@ -132,11 +132,28 @@ module prs_dq #(
   assign prs_dq_tc_ready = running & (tc_used != TC_SLOTS[TC_PTR_W-1:0]);
   wire tc_push = prs_seq_tc_dq_valid & prs_dq_tc_ready;
 
-  always @(posedge clk) begin
-    if (tc_push) begin
-      tc_ring[tc_wr_ptr[1:0]] <= prs_seq_tc_dq;
+  // The free entry at the write pointer loads on every cycle the ring is
+  // ready, so its clock gate is enabled from flops alone. Nothing reads an
+  // entry before its push.
+  genvar e;
+  generate
+    for (e = 0; e < TC_SLOTS; e = e + 1) begin : g_tc_entry
+      wire entry_clk;
+      reg [PRS_TC_W-1:0] entry;
+
+      prs_clk_gate u_gate (
+          .clk (clk),
+          .en  (prs_dq_tc_ready & (tc_wr_ptr[1:0] == e)),
+          .gclk(entry_clk)
+      );
+
+      always @(posedge entry_clk) begin
+        entry <= prs_seq_tc_dq;
+      end
+
+      assign tc_ring[e] = entry;
     end
-  end
+  endgenerate
 
   // SCALE BEATS
   // One beat is held, so a scale beat is taken at most every other cycle.
@@ -160,10 +177,17 @@ module prs_dq #(
     end
   end
 
-  always @(posedge clk) begin
-    if (sc_push) begin
-      sc_data <= prs_dec_sc_data;
-    end
+  // The buffer loads whenever it is empty, for the same reason as the ring.
+  wire sc_clk;
+
+  prs_clk_gate u_sc_gate (
+      .clk (clk),
+      .en  (prs_dq_sc_ready),
+      .gclk(sc_clk)
+  );
+
+  always @(posedge sc_clk) begin
+    sc_data <= prs_dec_sc_data;
   end
 
   wire [PRS_TC_W-1:0] sc_tile = tc_ring[tc_sc_ptr[1:0]];
@@ -240,11 +264,10 @@ module prs_dq #(
   wire [BUNDLE_W-1:0] bd_data;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [BUNDLE_CNT_W-1:0] bd_count;  // read by the bound checker
-  wire bd_in_ready;  // credits keep the queue from overflowing
   /* verilator lint_on UNUSEDSIGNAL */
   wire bd_pop;
 
-  prs_fifo #(
+  prs_dq_bq #(
       .WIDTH(BUNDLE_W),
       .DEPTH(PRS_DQ_CREDITS),
       .CNT_W(BUNDLE_CNT_W)
@@ -253,7 +276,6 @@ module prs_dq #(
       .rst_n(rst_n),
       .clear(clear),
       .in_valid(prs_lut_sp_valid),
-      .in_ready(bd_in_ready),
       .in_data({
         prs_lut_sp_end, prs_lut_sp_token, prs_lut_sp_row[7:0], prs_lut_sp_value, prs_lut_sp_mask
       }),

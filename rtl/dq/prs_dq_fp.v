@@ -115,25 +115,31 @@ module prs_dq_fp #(
     end
   end
 
-  always @(posedge clk) begin
-    if (op_ready && op_valid) begin
-      f0_end <= op_end;
-      f0_block_end <= op_block_end;
-      f0_group <= op_group;
-      f0_tensor <= op_tensor;
-      f0_first <= op_first;
-      f0_last <= op_last;
-      f0_word_last <= op_word_last;
-      f0_par <= op_par;
-      f0_half <= op_half;
-      f0_token <= op_token;
-      f0_row <= op_row;
-      f0_mask <= op_mask;
-      f0_value <= op_value;
-      f0_entry <= op_entry;
-      f0_absmax <= op_absmax[14:0];
-      f0_tensor_scale <= op_tensor_scale;
-    end
+  wire f0_clk;
+
+  prs_clk_gate u_f0_gate (
+      .clk (clk),
+      .en  (op_ready & op_valid),
+      .gclk(f0_clk)
+  );
+
+  always @(posedge f0_clk) begin
+    f0_end <= op_end;
+    f0_block_end <= op_block_end;
+    f0_group <= op_group;
+    f0_tensor <= op_tensor;
+    f0_first <= op_first;
+    f0_last <= op_last;
+    f0_word_last <= op_word_last;
+    f0_par <= op_par;
+    f0_half <= op_half;
+    f0_token <= op_token;
+    f0_row <= op_row;
+    f0_mask <= op_mask;
+    f0_value <= op_value;
+    f0_entry <= op_entry;
+    f0_absmax <= op_absmax[14:0];
+    f0_tensor_scale <= op_tensor_scale;
   end
 
   // F1 LOAD
@@ -662,10 +668,16 @@ module prs_dq_fp #(
     end
   end
 
-  always @(posedge clk) begin
-    if (c_writes) begin
-      wb_data <= wb_merged;
-    end
+  wire wb_clk;
+
+  prs_clk_gate u_wb_gate (
+      .clk (clk),
+      .en  (c_writes),
+      .gclk(wb_clk)
+  );
+
+  always @(posedge wb_clk) begin
+    wb_data <= wb_merged;
   end
 
   assign pair_wr = c_writes & c_word_last;

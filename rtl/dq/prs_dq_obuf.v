@@ -93,10 +93,16 @@ module prs_dq_obuf #(
     end
   end
 
-  always @(posedge clk) begin
-    if (data_in) begin
-      gather_data <= new_merged;
-    end
+  wire gather_clk;
+
+  prs_clk_gate u_gather_gate (
+      .clk (clk),
+      .en  (data_in),
+      .gclk(gather_clk)
+  );
+
+  always @(posedge gather_clk) begin
+    gather_data <= new_merged;
   end
 
   // RAM PORT

@@ -280,9 +280,18 @@ module prs_dq_write #(
       w_strb <= start_strb;
       w_last <= start_last;
     end
-    if (low_pending) begin
-      low_word <= rd_data;
-    end
+  end
+
+  wire low_clk;
+
+  prs_clk_gate u_low_gate (
+      .clk (clk),
+      .en  (low_pending),
+      .gclk(low_clk)
+  );
+
+  always @(posedge low_clk) begin
+    low_word <= rd_data;
   end
 
   assign w_data = {rd_data, low_word};

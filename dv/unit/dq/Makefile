@@ -17,6 +17,7 @@ PYTHON ?= python3
 RTL_ROOT ?= $(SOURCES)
 SIM_BUILD ?= $(REPO)/build/dq/sim_build_r$(BUILD_R)_l$(LANES)
 VERILOG_SOURCES := $(RTL_ROOT)/rtl/common/prs_fifo.v \
+                   $(RTL_ROOT)/rtl/common/prs_clk_gate.v \
                    $(RTL_ROOT)/rtl/common/prs_ram_sp.v \
                    $(addprefix $(RTL_ROOT)/,$(shell cat $(REPO)/rtl/dq/files.f)) \
                    $(addprefix $(SOURCES)/,$(shell cat $(REPO)/dv/checkers/dq.f))
