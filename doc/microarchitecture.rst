@@ -298,9 +298,16 @@ lanes LANES * s to LANES * s + LANES - 1, so a lane row takes 96 / LANES
 cycles. Each sub-row takes the next groups of the queue in lane order and
 leaves the lanes outside the tile layout at zero. In a packed tile the lanes
 of each lane third read the queue shifted by the empty lanes of the thirds
-before it. The lane row is offered once its last sub-row is written, and the
-first sub-row of the next lane row is written in the cycle the array takes
-it.
+before it. The lane row is offered once its last sub-row is written.
+
+The first sub-row of the next lane row is written while the lane row is
+offered. It goes to the output if the array takes the row in that cycle, and
+otherwise into a skid of one sub-row, which moves to the output in the cycle
+the array takes the row. The queue, its room test and the sub-row counter
+therefore depend on registers only, and ``prs_lut_lr_ready`` drives only the
+output registers and the skid's valid bit. Later sub-rows are written
+only while no lane row is offered, so with 24 lanes a skid that is full holds
+the next sub-row back.
 
 .. list-table::
    :header-rows: 1
@@ -334,12 +341,13 @@ The queue keeps the shape (G, packing, rows) of up to two tiles. A tile's
 shape enters with its first weight sub-beat, and the first sub-beat of a
 third tile waits while two tiles are in the queue.
 
-The entries of the input and metadata buffers and the lane-row sub-rows
-after the first are clocked through ``prs_clk_gate``. A free buffer entry
-loads its input on every cycle, so its enable comes from registers only. A
-later sub-row is written only while no lane row is offered, so its enable
-does not depend on ``prs_lut_lr_ready``. The first sub-row keeps an enable
-mux because it is written in the cycle the array takes the row.
+The entries of the input and metadata buffers, the skid and the lane-row
+sub-rows after the first are clocked through ``prs_clk_gate``. A free buffer
+entry or skid loads its input on every cycle, so its enable comes from
+registers only. A later sub-row is written only while no lane row is
+offered, so its enable does not depend on ``prs_lut_lr_ready``. The first
+sub-row keeps an enable mux because it is written in the cycle the array
+takes the row.
 
 Scratchpad
 ~~~~~~~~~~
@@ -357,18 +365,28 @@ Activation unit
 ~~~~~~~~~~~~~~~
 
 Both passes over a token go through the same intake at one beat per cycle.
-It registers the beat with its burst tag, then each value's mask for K,
-magnitude key and non-finite flag, then the four largest keys and the first
-failing lane. An error response ranks ahead of the beat's values. A fourth
-stage finds the beat's maximum and the token's running maximum. A token's
-absmax is stored after its last first-pass beat, one cycle before its first
-second-pass beat can reach the quantizer.
+It registers the beat with its burst tag, then each value's mask for K and
+non-finite flag, then the four largest magnitude keys and the first failing
+lane. An error response ranks ahead of the beat's values. A fourth stage
+finds the beat's maximum and the token's running maximum. A token's absmax is
+stored after its last first-pass beat, one cycle before its first second-pass
+beat can reach the quantizer. The intake never stalls, so its stage registers
+load on every cycle and are read only under their valid.
+
+A burst tag holds the burst's length, its first beat in the token, the token,
+the slot, the pass and the end flags. The address of the burst at the head
+and the size of a token's last beat come from the job record of the head
+tag's slot, through a copy of its fields registered a cycle late. A job
+record holds until the job completes, which is after its last beat. The head
+address starts at the job's base and follows the issue order, going back to
+the token start after a first pass and on by the stride after a second pass.
 
 The quantizer takes LANES / 3 values per cycle, a whole beat with 96 lanes
 and a quarter of one with 24. Every stage runs on its own gated clock, which
 ticks only for a valid group, so its registers need no enable mux. Sums of
 four q, then of up to four such sums, then the group's sum and the running
 sum form the token sums, which land two cycles after the token's last group.
+Each token's sum is written on its own gated clock.
 
 With 96 lanes, the q values of a beat go into a q buffer of 512 entries in
 two single-port banks, and the writer takes one entry per cycle. With 24
@@ -385,7 +403,9 @@ register stage ahead of the FIFO keeps each token's sum ahead of its count.
 The read issue sends a second-pass burst only when the buffer, less one
 burst, can take every beat already requested, because the read data port
 cannot be held. The buffer is 512 q entries with 96 lanes and 256 beats with
-24 lanes.
+24 lanes. A beat leaving the buffer is counted one cycle late. With 96 lanes
+the pop follows the scratchpad write grant and so the table builder's read
+address, which arrives late in the cycle.
 
 The writer packs the q groups into 32-byte words of the scratchpad ring. A
 group is rotated by the write offset modulo its size and repeated across the
@@ -400,7 +420,7 @@ win a bank conflict and the writer waits.
 
 With 24 lanes, a job's quantize pass takes at least B * K / 8 cycles. In the
 unit testbench (``make -C dv/unit/act LANES=24``, ``test_throughput``), two
-tokens of 32,768 values take 10,371 cycles from the first to the last read
+tokens of 32,768 values take 10,338 cycles from the first to the last read
 beat, against 4,096 with 96 lanes. The loss over the eight-value rate comes
 from bursts of buffer writes, which hold off the reads of both banks.
 
@@ -429,14 +449,28 @@ pass:
   cycle after that lane row entered, so the next tile cannot be written under
   the read.
 
+The two lane rows of the write queue are held in flops loaded on gated
+clocks. With 24 lanes the read output picks the bank and the quarter of the
+pass in one select, so only the 192 bits a quarter pass uses leave the
+buffer.
+
 Lookup tables
 ~~~~~~~~~~~~~
 
-Each lane keeps two copies of its table in flops. Table writes go to the
-spare copy, whatever their bank, and lookups read only the read copy, so a
-lane selects one of 40 entries and needs no bank mux. A write loads a whole
-lane, and a load moves every lane at once, so each copy is clocked through a
-clock gate and has no enable mux.
+Each lane keeps eight of the 40 entries of its table. Entries 1 to 4 hold
+the low trit pair (t0, t1) alone and entries 9, 18, 27 and 36 the high pair
+(t2, t3) alone, and every other entry is the sum of one of each. The group
+decode of a lane forms the pair values t0 + 3 * t1 and t2 + 3 * t3, each from
+-4 to 4. The magnitude of each pair selects one of its four entries (0
+selects zero), a negative pair negates it, and the two terms are added into
+the 10-bit lookup. The result is the lookup defined under Tables for every
+table the builder writes. The bound checker of the table load asserts on
+every table write that the other 32 entries equal these sums.
+
+The eight entries are held in two copies in flops. Table writes go to the
+spare copy, whatever their bank, and lookups read only the read copy. A write
+loads a whole lane, and a load moves every lane at once, so each copy is
+clocked through a clock gate and has no enable mux.
 
 A complete table is loaded into the read copy at the end of the cycle in
 which the pass before makes its last lookup, but no earlier than the cycle
@@ -463,6 +497,14 @@ because the decoder reads no other, so an error beat reaches the decoder as
 SLVERR. ``prs_wf_idle`` means that no burst is outstanding on the port.
 It is registered, so it follows the last beat by one cycle. A flush does not
 wait for the drain, and beats not yet drained are discarded.
+
+Drained beats wait in a three-entry output queue whose head entry drives the
+beat stream. The drain reads a bank only while the queue and the read in
+flight hold fewer than three beats between them. This counts registered state
+only, so the decoder's ready does not reach the bank RAMs in the same cycle.
+Every queue and skid entry loads on its own gated clock, so its flops need no
+enable mux, and the entries are read through one-hot pointers as one AND-OR
+per bit.
 
 There are twice as many slots as bursts in flight because a burst keeps its
 slot after its last beat until every older burst has drained. When IDs
@@ -606,6 +648,21 @@ for both.
 Scale beats are held in a buffer of one beat, so the unit takes one at most
 every other cycle. Scales are a small part of a tile.
 
+The bundle queue is held in two single-port RAM macros of eight words, even
+entries in one and odd entries in the other, between a stage of two bundles
+and a head FIFO of three bundles, from which operations are taken. A bundle
+that arrives while nothing older is queued goes straight into the head FIFO,
+so a unit that keeps up with the array never uses the RAM. Otherwise the
+bundle waits in the stage and is written from there, so the RAM ports depend
+on flops alone. A read is issued while the head FIFO and the read in flight
+hold fewer than three bundles between them, and its data is taken into the
+head FIFO in the next cycle, before a later access can change the read port.
+
+When a write and a read fall in the same macro, the read goes first unless the
+stage is full. After such a clash the write and the read of each cycle go to
+different macros for as long as both go on, so a backlog drains at one bundle
+per cycle even while the array sends one per cycle.
+
 The write-back reads the two 256-bit words of a beat from the output buffer.
 The high word stays on the buffer's read port, which holds its data until the
 next read, and the low word waits in a register, so the W channel is driven
@@ -613,6 +670,12 @@ from these two without a beat queue. The next beat's first read goes out in
 the cycle the held beat is taken, so a beat leaves at most every other cycle.
 Write responses return in burst order, and the address of a failing burst is
 found by a second walk over the row block's bursts.
+
+The issue register, the pair word being gathered, the output word being
+gathered, the write-back's low word, the tile command ring and the scale beat
+buffer load on gated clocks instead of through enable muxes. A free ring entry
+and the empty scale buffer load on every cycle in which they are ready, so
+these gates are enabled from flops alone and not from the sender's valid.
 
 Accumulator bounds
 ------------------
@@ -658,17 +721,17 @@ can hold divided by the worst case.
      - 508
      - 4 * 127
      - 1.006
-   * - Pattern index
-     - ``prs_lut_index_s3``
-     - 6, unsigned
-     - 40
-     - 1 + 3 + 9 + 27
-     - 1.58
+   * - Pair magnitude
+     - ``prs_lut_low_s3``, ``prs_lut_high_s3``
+     - 3, unsigned
+     - 4
+     - 1 + 3
+     - 1.75
    * - Lookup
      - ``prs_lut_lookup_s4``
      - 10
      - 508
-     - one table entry
+     - two pair entries of 254
      - 1.006
    * - Lane third, 96 lanes (carry-save pair and sum)
      - ``prs_lut_sum_s5`` + ``prs_lut_carry_s5``, ``prs_lut_third_s6``
