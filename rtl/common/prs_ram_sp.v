@@ -46,7 +46,9 @@ module prs_ram_sp #(
       end
     end else begin : g_model
       // BEHAVIOURAL MODEL
-      // Read data holds until the next read, like the platform macros.
+      // Read data holds until the next read. The platform macro model
+      // instead drives its read port on every access, writes included,
+      // and X on a cycle without access.
       reg [WIDTH-1:0] mem       [0:DEPTH-1];
       reg [WIDTH-1:0] rdata_reg;
 
