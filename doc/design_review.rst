@@ -149,14 +149,17 @@ use the same columns.
        480,000 cells and cannot be routed on a layout machine, which routes
        about 60,000.
      - high
-     - Partly fixed. The decoder decodes LANES groups per cycle in sub-beats,
-       the quantizer takes LANES / 3 values per cycle and dequantize one span
-       per cycle at 24 lanes. The array reads one table copy per lane, the
-       sequencer's tile queues share one store, and wide registers load on
-       gated clocks. Every unit of the 24-lane engine is now under 60,000
-       cells, but the whole engine is not.
-     - ``make synth LANES=24`` (233,535 instances, from 483,796) and
-       ``make synth UNIT=<unit>``. Not yet covered by a layout.
+     - Partly fixed in two passes. The first narrowed the decoder,
+       quantizer and dequantize to the array's rate and gave each lane one
+       table copy. The second keeps eight pair entries per lane and forms a
+       lookup from two of them, holds dequantize's bundle queue in macros,
+       merges the weight fetch's output register into a three-entry queue,
+       and trims the activation unit's tags and absmax stages. Every unit is
+       well under 60,000 cells, but the whole engine is not. The 96-lane
+       unit runs of the decoder and the activation unit, which failed setup,
+       now pass after their ready decisions were registered.
+     - ``make synth LANES=24`` and ``make synth UNIT=<unit>`` (figures in
+       ``doc/synthesis.rst``). Not yet covered by a layout.
    * - CR-02
      - With responses reordered across IDs the port idled about 100 cycles
        per job, because beats of younger bursts waiting behind an older one
@@ -190,8 +193,11 @@ use the same columns.
      - The clean-clone CI run took 26 to 35 minutes, mostly in whole-block
        simulator builds and tests run one after another.
      - medium
-     - Each model is built once with every core and its tests run in
-       parallel.
+     - Partly fixed. Each model is built once and its tests run in
+       parallel, longest first. Compiler output is cached, and every
+       testbench names its sources relative to its own folder, so the copies
+       of the planted test bugs compile only the objects their change
+       touches. The run is still above 15 minutes on 8 cores.
      - ``.ci/run``, timed in ``README.md``
    * - CR-07
      - The result check printed "40 passed, 0 failed" for a run in which two
@@ -221,3 +227,25 @@ use the same columns.
      - medium
      - The runner removes output syncing from the make flags it passes on.
      - the mutant step of ``make test`` (M07 on its own: 99 s)
+   * - CR-10
+     - The behavioural model of ``prs_ram_sp`` holds its read data until the
+       next read, but the platform macro model drives its read port on every
+       enabled cycle, writes included, and drives X on a cycle without
+       access. Dequantize uses read data of its output buffer (the held high
+       word), its pair store (the tag hit) and its scale store (the tags) on
+       later cycles, so it relies on the hold. Other units were not checked.
+     - high
+     - Not yet fixed. The model must follow the macro, and every reader that
+       uses read data later than the cycle after its read must register it.
+     - Not yet covered. A simulation with the platform macro models in place
+       of the behavioural model would show it.
+   * - CR-11
+     - Per-group jobs are held by dequantize. The array waits on its 16
+       bundle credits for 28 % of the cycles of ``test_scale_per_group_random``
+       at 24 lanes, and a per-group job at K = 32,768 leaves the array idle
+       30.8 % of its cycles at 24 lanes and 14.9 % at 96 lanes.
+     - medium
+     - Not yet fixed. Dequantize takes one span per cycle at 24 lanes and
+       the per-group pass sends three-span bundles in the last quarter.
+     - ``test_group_k_32768_array_idle`` reports the figure. No target is
+       given for per-group jobs.

@@ -90,6 +90,12 @@ The whole engine, measured by ``make synth``:
      - Setup slack WC, BC
    * - LANES = 24, build D
      - current
+     - 179,467
+     - 37,919
+     - 29
+     - +156.3 ps, +686.1 ps
+   * - LANES = 24, build D
+     - after the first narrowing pass
      - 233,535
      - 55,238
      - 27
@@ -124,47 +130,63 @@ Cells per unit at 24 lanes, build D (instances, flops, macros):
 
    * - Unit
      - Current tree
+     - After the first pass
      - Before the units narrowed
    * - ``u_seq``
+     - 22,792, 4,445, 0
      - 22,991, 4,445, 0
      - 40,463, 7,452, 0
    * - ``u_wf``
+     - 16,888, 6,674, 4
      - 24,085, 6,666, 4
      - 30,046, 5,735, 4
    * - ``u_dec``
+     - 22,580, 3,187, 0
      - 22,450, 2,989, 0
      - 114,979, 9,897, 0
    * - ``u_act``
+     - 44,905, 6,417, 10
      - 52,260, 7,403, 10
      - 103,790, 11,737, 10
    * - ``u_tbl``
      - 5,143, 1,002, 0
+     - 5,143, 1,002, 0
      - 4,775, 1,002, 0
    * - ``u_lut``
+     - 29,440, 8,488, 7
      - 57,706, 23,824, 7
      - 86,578, 23,826, 7
    * - ``u_dq``
+     - 34,178, 7,704, 8
      - 45,556, 8,907, 6
      - 101,891, 21,979, 6
    * - top level
+     - 3,541, 2, 0
      - 3,344, 2, 0
      - 1,274, 2, 0
    * - Total
+     - 179,467, 37,919, 29
      - 233,535, 55,238, 27
      - 483,796, 81,630, 27
 
-Every unit of the 24-lane engine is now under the 60,000 cells a layout
-machine routes, the largest being the array at 57,706. The whole engine is
-233,535 cells, about four times that, so it cannot be routed whole. The
-largest modules at 24 lanes are the array's lane tables (29,984 cells), the
-reorder buffer (15,867), the quantizer (14,510), the absmax pass (12,330),
-the scratchpad (10,865), the array's accumulate stage (10,850), the decoder
-gearbox (10,529) and dequantize's 16-entry bundle queue (9,473).
+Every unit of the 24-lane engine is well under the 60,000 cells a layout
+machine routes, the largest being the activation unit at 44,905. The whole
+engine is 179,467 cells, about three times that, so it cannot be routed
+whole. The second pass cut the array to half (each lane keeps the eight
+pair entries of its table and adds two of them per lookup), moved
+dequantize's bundle queue into two macros, merged the weight fetch's output
+register into a three-entry queue and trimmed the activation unit's tags and
+absmax stages. The largest modules are now the reorder buffer (13,703
+cells), the quantizer (13,652), the scratchpad (10,828), the decoder gearbox
+(10,803), the array's accumulate stage (10,426), its lane tables (9,601),
+the absmax pass (8,272) and the sequencer's tiler (7,728). Much of the
+remainder is wide operand storage in flops beside datapaths that run at the
+array's rate, so further cuts mean time-sharing those datapaths.
 
 Unit runs (``make synth UNIT=<unit>``) time one unit with its ports treated
 as chip ports, each input arriving 40 % of the period late, so a path that
 starts at a unit input is pessimistic against the whole engine. They gave,
-on the current tree:
+on the current tree (instances, WC setup slack):
 
 .. list-table::
    :header-rows: 1
@@ -178,41 +200,46 @@ on the current tree:
      - 23,295, +382.9 ps
      - 24,899, +378.3 ps
    * - ``prs_wf``
-     - 24,174, +345.6 ps
+     - 16,918, +355.1 ps
      - same as 24 lanes
      - same as build D
    * - ``prs_dec``
-     - 22,480, +74.3 ps
-     - not run
-     - 82,004, -239.6 ps
+     - 22,790, +176.5 ps
+     - 79,161, +88.5 ps
+     - 84,404, +47.1 ps
    * - ``prs_act``
-     - 55,151, +170.1 ps
-     - 96,815, -42.7 ps
+     - 46,988, +87.5 ps
+     - 86,503, +230.2 ps
      - same as build D
    * - ``prs_lut``
-     - 57,934, +613.6 ps
-     - 162,970, +511.3 ps
-     - 173,483, +188.8 ps
+     - 29,835, +499.7 ps
+     - 62,433, +568.9 ps
+     - not run
    * - ``prs_dq``
-     - 45,228, +322.4 ps
-     - 76,913, +360.8 ps
-     - 96,012, +368.3 ps
+     - 34,096, +307.7 ps
+     - 64,819, +307.7 ps
+     - 81,335, +307.7 ps
 
-The decoder's unit run at 96 lanes fails from ``prs_lut_lr_ready`` through
-the queue room into its counters (28 levels), and the activation unit's from
-the scratchpad read address into the reservation count of its fetch, a path
-that also failed before the change. Both start at a unit input. The whole
-engine has not been synthesized at 96 lanes since the units narrowed.
+At 24 lanes in build R the decoder gives 23,792 cells at +7.0 ps, from the
+gearbox's tile shape pointer into its group count, and dequantize 39,847
+cells at +307.7 ps. Before this tree the decoder's 96-lane build R run
+failed by 239.6 ps from ``prs_lut_lr_ready`` through the queue room into its
+counters, and the activation unit's 96-lane run by 42.7 ps from the
+scratchpad read address into its fetch's reservation count. The array's
+ready now only loads the decoder's output registers and a one-sub-row skid,
+and the fetch counts a buffer read one cycle late. The whole engine has not
+been synthesized at 96 lanes since the units narrowed.
 
 Worst paths
 -----------
 
-In the current 24-lane run the twenty worst setup paths start at the
-decoder gearbox's tile shape pointer (``shape_rd``) and end in the decoder's
-tile counters, its queue count and its status location (from 56.0 ps, 32 to
-35 cells). The next unit's worst path is in dequantize (306.8 ps). The worst
-hold paths are again flops that drive macro pins directly, now the absmax
-pass's beat register into the 24-lane beat buffer (-52.0 ps at BC).
+In the current 24-lane run the worst setup paths start at the decoder
+gearbox's tile shape pointer (``shape_rd``) and end in the decoder's group
+and scale counters (from 156.3 ps, 33 to 34 cells). The next units' worst
+paths are in the activation unit (283.1 ps, tag FIFO read pointer into the
+absmax address) and dequantize (306.8 ps). The worst hold paths are again
+flops that drive macro pins directly, the absmax pass's beat register into
+the 24-lane beat buffer (-52.3 ps at BC).
 
 The rest of this section gives the paths of the earlier build D run at 96
 lanes. In build R the

@@ -40,7 +40,11 @@ Test plan
    * - Job flow
      - ``test_mixed_packings_queued``, ``test_ring_wrap``,
        ``test_fence_chain``, ``test_backpressure``,
-       ``test_batch_change_queued``, ``test_scratchpad_wait``
+       ``test_batch_change_queued``, ``test_scratchpad_wait``,
+       ``test_packing_batch_reorder`` (eight jobs changing packing, batch and
+       scale mode back to back, with RVALID withheld on 30 % of cycles and
+       IDs reordered), ``test_group_k_32768_array_idle`` (reports the array's
+       idle cycles in a per-group job)
    * - Activations
      - ``test_activation_corners``, ``test_activation_directed``, and the
        activation unit's ``test_tie_case`` and ``test_absmax_range``
@@ -60,7 +64,9 @@ Test plan
        access, a weight error with 15 other bursts in flight in the current
        and the next job, non-finite activations and scales, illegal codes and
        stream lengths, an error found early in the next job, several errors
-       in one job. After every abort in these tests RESUME runs a job with
+       in one job, and an activation read error while the decoder's input
+       buffer and the quantizer's beat buffer are full
+       (``test_error_abort_full_buffers``). After every abort in these tests RESUME runs a job with
        B * K = 65,536 (two rows, batch 2, 8 or 4), which completes only if
        the abort freed the whole scratchpad. The descriptor checks of
        ``test_error_fields_a`` to ``_c`` are each followed by such a job too

@@ -42,8 +42,9 @@ top-level tests at `LANES` = 96:
   at one beat per cycle, with illegal codes reported precisely.
 - Per-token absmax INT8 quantization with exact rounding, a 64 KiB scratchpad
   ring, batch 1 to 8 with tile replay from a 48 KiB tile buffer.
-- 41-entry lookup tables per group of four activations, 96 lookups per cycle,
-  three rows per lane row for slices of 128 elements or fewer.
+- 41-entry lookup tables per group of four activations, of which each lane
+  keeps the eight pair entries and adds two of them per lookup, 96 lookups
+  per cycle, three rows per lane row for slices of 128 elements or fewer.
 - Scales per tensor, per row and per row and 128-element group, with the
   compensated FP32 accumulation of the specification and BF16 output.
 - Precise errors with the outcome of the specification, including the
@@ -60,6 +61,9 @@ The layout configuration with 24 lookups per cycle (`LANES` = 24) runs the
 same streams in four quarter passes per tile, with the decoder, the
 quantizer and dequantize narrowed to the array's rate, and passes the 24-lane
 subset of the top-level suite (main path, errors, resets, packing change).
+On the tree before the second narrowing pass every build D test also passed
+at 24 lanes (`make test-top-l24-full`) apart from the four listed below. That
+full list has not been run on this tree.
 
 ## Running
 
@@ -122,15 +126,18 @@ are:
 |---|---|---|
 | `test_target_port_busy` | all | weight port busy 88.7 % of job cycles against the 90 % target with RVALID withheld on 10 % of cycles |
 | `test_error_weight_slverr` | `LANES` = 24 | with the decoder at the array's rate only about 3 bursts are outstanding when the faulted beat returns, against the test's check of 16; `test_error_weight_sixteen_in_flight` and `test_error_weight_next_job_in_flight` hold R until 16 are out and pass at both widths |
+| `test_target_port_busy`, `test_port_engine_idle`, `test_target_array_use` | `LANES` = 24 | these check the 96-lane targets; the 24-lane decoder takes at most a quarter of a weight beat per cycle (port busy 23.6 %), and the array use target counts 96 lanes |
 
-`.ci/run` on a clean clone of this tree, on the development machine with 8
-cores and nothing else running, had finished lint, elab, the unit
-testbenches, the 24-lane suite and the seed suites after 13 minutes, with 8
-of the 67 tests of build D at 96 lanes done and 27 of the 34 planted test
-bugs still to run. It therefore takes well over the 15 minutes aimed at. The
-run was not timed to its end, and two cores have not been timed on this tree.
-The last full timing, on an earlier tree with fewer tests, was 19.2 minutes
-on 8 cores.
+`.ci/run` on a clean clone of the previous tree passed in 1,423 s (23.7
+minutes) on the development machine with 8 cores and nothing else running,
+well above the 15 minutes aimed at. This tree's test command ran in 26
+minutes on 6 of its cores while a synthesis run and a two-core run of
+`.ci/run` shared the machine, so it is not a clean figure. The copies of
+the planted test bugs now reuse the cached objects of the product's build,
+because every testbench names its sources relative to its own folder. For
+an array row's copy 102 of 103 objects came from the cache, and the build
+took 18 s of processor time against 232 s for the first build. The two-core
+run is described under Known issues.
 
 ## Layout
 
@@ -160,9 +167,9 @@ target figures are the requirement's.
 | Idle array cycles at a packing change, every ordered pair | at most 64 | 20, and 0 at 24 lanes (N = 512) | `make test` (`test_target_packing_change`) |
 | Full-size synthesis, LANES = 96, build D, ASAP7 WC, 575 MHz, on the tree before build R | no negative setup slack | +98.2 ps, 675,506 instances, 27 SRAM macros | `make synth` (`doc/synthesis.rst`) |
 | The same, build R, on the tree before the units narrowed with LANES | no negative setup slack | +317.9 ps, 831,209 instances, 32 SRAM macros | `make synth BUILD_R=1` |
-| Synthesis of the layout configuration, LANES = 24, build D | no negative setup slack | +56.0 ps, 233,535 instances, 27 SRAM macros (483,796 before the units narrowed) | `make synth LANES=24` |
-| Largest unit of the 24-lane engine | at most 60,000 cells (layout aim) | 57,706 (array) | `make synth LANES=24` |
-| Whole 24-lane engine | near 60,000 cells (layout aim) | 233,535 | `make synth LANES=24` |
+| Synthesis of the layout configuration, LANES = 24, build D | no negative setup slack | +156.3 ps, 179,467 instances, 29 SRAM macros (233,535 after the first narrowing pass, 483,796 before) | `make synth LANES=24` |
+| Largest unit of the 24-lane engine | at most 60,000 cells (layout aim) | 44,905 (activation unit) | `make synth LANES=24` |
+| Whole 24-lane engine | near 60,000 cells (layout aim) | 179,467 (missed, see Known issues) | `make synth LANES=24` |
 
 The weight port figure cannot reach 90 % under these stalls. The first beat
 comes at cycle 196 (180 of them read latency), the job ends 105 cycles after
@@ -181,17 +188,38 @@ queued jobs (1 to 8 and 8 to 1) leaves the array idle for 0 cycles
 
 - The weight port busy target (90 %) is missed with RVALID withheld on 10 % of
   cycles (88.7 %, `test_target_port_busy`, listed in `dv/tb/known_issues.txt`).
-- Area: the 24-lane engine is still far above the roughly 60,000 cells a
-  layout machine routes (`doc/synthesis.rst`). Every unit of it is now under
-  60,000 cells when synthesized alone (`make synth UNIT=<unit> LANES=24`).
-- Timing at 96 lanes, measured by unit runs whose inputs carry 40 % of the
-  clock period as input delay: the decoder misses setup by 239.6 ps at WC in
-  build R (`prs_lut_lr_ready` through the queue room into its counters) and
-  the activation unit by 42.7 ps (the scratchpad read address into the
-  reservation count, a path that also failed before this change). The whole
-  engine has not been synthesized at 96 lanes since the units narrowed, so
-  whether these paths fail there, where they start at flops of other units,
-  is not known.
+- Area: after two narrowing passes the 24-lane engine is 179,467 cells
+  (`make synth LANES=24`), about three times the roughly 60,000 cells a
+  layout machine routes, so the aim of a whole engine near 60,000 is missed.
+  Every unit is under 45,000 cells (`doc/synthesis.rst`). Further cuts need
+  the datapaths that run at the array's rate to be time-shared.
+- Timing at 96 lanes is known only from unit runs, whose inputs carry 40 % of
+  the clock period as input delay. Every unit passes setup there
+  (`make synth UNIT=<unit>`), the tightest being the decoder in build R at
+  +47.1 ps. The whole engine has not been synthesized at 96 lanes since the
+  units narrowed. At 24 lanes in build R the decoder's unit run keeps only
+  +7.0 ps.
+- The behavioural RAM model holds its read data until the next read, but the
+  platform macro model changes it on every access and drives X on a cycle
+  without one. Dequantize's output buffer, pair store and scale store use
+  read data on later cycles, so they rely on the hold; other units were not
+  checked. No test runs with the macro models (`doc/design_review.rst`,
+  CR-10).
+- Per-group jobs are held by dequantize: a per-group job at K = 32,768 leaves
+  the array idle 14.9 % of its cycles at 96 lanes and 30.8 % at 24 lanes
+  (`test_group_k_32768_array_idle`, which reports the figure and has no
+  target).
+- The array relies on the lookup tables being as the interface defines them,
+  because a lookup adds two pair entries. The assertion `a_entries_add_up`
+  checks every table write in simulation.
+- The activation fetch tracks the address of the head burst from a copy of
+  the job records taken a cycle late, so it relies on a record holding until
+  its job completes. Its assertion `a_tag_addr` is not switched off while a
+  flush is requested.
+- `test_error_abort_full_buffers` infers that the decoder's input buffer and
+  the quantizer's beat buffer are full from port timing, not from the
+  buffers, and `test_packing_batch_reorder` does not check that the port
+  model reordered any response.
 - There is no layout flow: `make pnr` fails, so there is no routed layout, no
   gate-level test and no hold sign-off. `make synth` reports hold before
   placement but does not judge it.
@@ -205,10 +233,6 @@ queued jobs (1 to 8 and 8 to 1) leaves the array idle for 0 cycles
   hold-based tests check 16 in flight. The two-bit and five-trit packings are
   decoder-bound at 24 lanes by the same ratio as at 96 lanes (16 and 20
   groups per cycle against 24 lanes).
-- At 24 lanes dequantize takes one span per cycle, so the three-span bundles
-  of a per-group pass, sent in quarter 3, can hold the array on its 16
-  credits. The 24-lane suite shows no cost, but large per-group jobs at 24
-  lanes have not been measured.
 - The weight fetch proof in `make formal` is bounded at depth 17. The first
   reuse of a reorder slot drains at step 19, so the proof does not reach it.
 - Planted test bugs (`doc/verification.rst`): every row runs in `make test`.
@@ -220,12 +244,14 @@ queued jobs (1 to 8 and 8 to 1) leaves the array idle for 0 cycles
   array and dequantize testbenches drive correction entries and spans past
   the derived limits; inside the adder trees a stage is checked only when its
   input was in range the cycle before.
-- `.ci/run` takes well over 15 minutes on 8 cores (see Running), and two
-  cores have not been timed on this tree.
+- `.ci/run` takes over 15 minutes on 8 cores (23.7 minutes on the previous
+  tree, see Running). TWO_CORE_PLACEHOLDER
 - `make coverage` has only run on part of the top-level suite, and coverage
   and formal are not part of CI.
 - Top-level tests with N = 32,768 or 65,536 at batch 4 and 8 run only under
   `PRS_LONG=1`, because the bit-exact model is slow on them.
 - Build R at 24 lanes is tested by the unit testbenches and by
-  `make test-top-l24-full`, not by CI's top-level suites. `make
-  test-top-l24-full` has not been run on the narrowed units.
+  `make test-top-l24-full`, not by CI's top-level suites. Of its 100 tests,
+  39 were run on the tree before the second narrowing pass (all passed).
+  The build D half passed on that tree (65 passed, the 4 listed), and
+  neither half has been run on this tree.
