@@ -245,7 +245,7 @@ queued jobs (1 to 8 and 8 to 1) leaves the array idle for 0 cycles
   the derived limits; inside the adder trees a stage is checked only when its
   input was in range the cycle before.
 - `.ci/run` takes over 15 minutes on 8 cores (23.7 minutes on the previous
-  tree, see Running). TWO_CORE_PLACEHOLDER
+  tree, see Running). Two cores have not been timed to the end of a run.
 - `make coverage` has only run on part of the top-level suite, and coverage
   and formal are not part of CI.
 - Top-level tests with N = 32,768 or 65,536 at batch 4 and 8 run only under
