@@ -15,19 +15,8 @@ module prs_dq_bq #(
     output reg  [CNT_W-1:0] count
 );
 
-  function integer clog2;
-    input integer value;
-    integer shifted;
-    begin
-      clog2 = 0;
-      for (shifted = value - 1; shifted > 0; shifted = shifted >> 1) begin
-        clog2 = clog2 + 1;
-      end
-    end
-  endfunction
-
   localparam integer RAM_W = 256;
-  localparam integer PTR_W = clog2(DEPTH);
+  localparam integer PTR_W = $clog2(DEPTH);
   localparam integer BANK_DEPTH = DEPTH / 2;
   localparam integer HEAD_DEPTH = 3;
 
