@@ -107,6 +107,12 @@ The whole engine, measured by ``make synth``:
      - 27
      - +109.2 ps, +206.4 ps
    * - LANES = 96, build R
+     - current
+     - 469,016
+     - 83,658
+     - 34
+     - +140.3 ps, +695.5 ps
+   * - LANES = 96, build R
      - before the units narrowed with LANES
      - 831,209
      - 165,980
@@ -227,8 +233,12 @@ failed by 239.6 ps from ``prs_lut_lr_ready`` through the queue room into its
 counters, and the activation unit's 96-lane run by 42.7 ps from the
 scratchpad read address into its fetch's reservation count. The array's
 ready now only loads the decoder's output registers and a one-sub-row skid,
-and the fetch counts a buffer read one cycle late. The whole engine has not
-been synthesized at 96 lanes since the units narrowed.
+and the fetch counts a buffer read one cycle late. In the whole engine at
+96 lanes, build R, the worst setup path also starts at the decoder gearbox's
+tile shape pointer and ends in its scale counter (+140.3 ps, 33 cells). The
+activation unit's worst path keeps +181.8 ps and the correction unit's
++493.2 ps. The correction unit is counted in the top level's 96,750 cells of
+that run.
 
 Worst paths
 -----------

@@ -130,14 +130,15 @@ are:
 
 `.ci/run` on a clean clone of the previous tree passed in 1,423 s (23.7
 minutes) on the development machine with 8 cores and nothing else running,
-well above the 15 minutes aimed at. This tree's test command ran in 26
-minutes on 6 of its cores while a synthesis run and a two-core run of
-`.ci/run` shared the machine, so it is not a clean figure. The copies of
-the planted test bugs now reuse the cached objects of the product's build,
-because every testbench names its sources relative to its own folder. For
-an array row's copy 102 of 103 objects came from the cache, and the build
-took 18 s of processor time against 232 s for the first build. The two-core
-run is described under Known issues.
+well above the 15 minutes aimed at. On this tree's test setup, before the
+second narrowing pass of the RTL, a clean-clone `.ci/run` pinned to two
+cores with `taskset` passed in 3,745 s (62.4 minutes), just above the 60
+minutes aimed at, while other jobs ran on the other six cores. The copies
+of the planted test bugs now reuse the cached objects of the product's
+build, because every testbench names its sources relative to its own
+folder. For an array row's copy 102 of 103 objects came from the cache, and
+the build took 18 s of processor time against 232 s for the first build.
+This tree has not been timed on 8 cores.
 
 ## Layout
 
@@ -166,7 +167,7 @@ target figures are the requirement's.
 | Batch 8 against batch 1, three-of-four, same shape | at most 1.15 times the cycles per token, same weight beats | 0.966 | `make test` (`test_target_batch8`) |
 | Idle array cycles at a packing change, every ordered pair | at most 64 | 20, and 0 at 24 lanes (N = 512) | `make test` (`test_target_packing_change`) |
 | Full-size synthesis, LANES = 96, build D, ASAP7 WC, 575 MHz, on the tree before build R | no negative setup slack | +98.2 ps, 675,506 instances, 27 SRAM macros | `make synth` (`doc/synthesis.rst`) |
-| The same, build R, on the tree before the units narrowed with LANES | no negative setup slack | +317.9 ps, 831,209 instances, 32 SRAM macros | `make synth BUILD_R=1` |
+| The same, build R, current tree | no negative setup slack | +140.3 ps, 469,016 instances, 34 SRAM macros (831,209 before the units narrowed) | `make synth BUILD_R=1` |
 | Synthesis of the layout configuration, LANES = 24, build D | no negative setup slack | +156.3 ps, 179,467 instances, 29 SRAM macros (233,535 after the first narrowing pass, 483,796 before) | `make synth LANES=24` |
 | Largest unit of the 24-lane engine | at most 60,000 cells (layout aim) | 44,905 (activation unit) | `make synth LANES=24` |
 | Whole 24-lane engine | near 60,000 cells (layout aim) | 179,467 (missed, see Known issues) | `make synth LANES=24` |
@@ -193,12 +194,11 @@ queued jobs (1 to 8 and 8 to 1) leaves the array idle for 0 cycles
   layout machine routes, so the aim of a whole engine near 60,000 is missed.
   Every unit is under 45,000 cells (`doc/synthesis.rst`). Further cuts need
   the datapaths that run at the array's rate to be time-shared.
-- Timing at 96 lanes is known only from unit runs, whose inputs carry 40 % of
-  the clock period as input delay. Every unit passes setup there
-  (`make synth UNIT=<unit>`), the tightest being the decoder in build R at
-  +47.1 ps. The whole engine has not been synthesized at 96 lanes since the
-  units narrowed. At 24 lanes in build R the decoder's unit run keeps only
-  +7.0 ps.
+- Build D at 96 lanes has not been synthesized whole since build R landed.
+  Build R at 96 lanes passes (+140.3 ps at WC) and every unit passes in its
+  own run at both widths. At 24 lanes in build R the decoder's unit run
+  keeps only +7.0 ps, and the whole engine has not been synthesized in that
+  configuration.
 - The behavioural RAM model holds its read data until the next read, but the
   platform macro model changes it on every access and drives X on a cycle
   without one. Dequantize's output buffer, pair store and scale store use
@@ -245,7 +245,8 @@ queued jobs (1 to 8 and 8 to 1) leaves the array idle for 0 cycles
   the derived limits; inside the adder trees a stage is checked only when its
   input was in range the cycle before.
 - `.ci/run` takes over 15 minutes on 8 cores (23.7 minutes on the previous
-  tree, see Running). Two cores have not been timed to the end of a run.
+  tree) and 62.4 minutes on two cores (see Running), so both CI time aims
+  are missed.
 - `make coverage` has only run on part of the top-level suite, and coverage
   and formal are not part of CI.
 - Top-level tests with N = 32,768 or 65,536 at batch 4 and 8 run only under
