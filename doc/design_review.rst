@@ -197,8 +197,8 @@ use the same columns.
        parallel, longest first. Compiler output is cached, and every
        testbench names its sources relative to its own folder, so the copies
        of the planted test bugs compile only the objects their change
-       touches. The run is still above 15 minutes on 8 cores, and took 62.4
-       minutes on two.
+       touches. The run took 15.7 minutes on 8 cores and 62.4 minutes on
+       two, both still above their aims.
      - ``.ci/run``, timed in ``README.md``
    * - CR-07
      - The result check printed "40 passed, 0 failed" for a run in which two

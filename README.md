@@ -128,9 +128,10 @@ are:
 | `test_error_weight_slverr` | `LANES` = 24 | with the decoder at the array's rate only about 3 bursts are outstanding when the faulted beat returns, against the test's check of 16; `test_error_weight_sixteen_in_flight` and `test_error_weight_next_job_in_flight` hold R until 16 are out and pass at both widths |
 | `test_target_port_busy`, `test_port_engine_idle`, `test_target_array_use` | `LANES` = 24 | these check the 96-lane targets; the 24-lane decoder takes at most a quarter of a weight beat per cycle (port busy 23.6 %), and the array use target counts 96 lanes |
 
-`.ci/run` on a clean clone of the previous tree passed in 1,423 s (23.7
-minutes) on the development machine with 8 cores and nothing else running,
-well above the 15 minutes aimed at. On this tree's test setup, before the
+`.ci/run` on a clean clone of this tree passed in 939 s (15.7 minutes) on
+the development machine with 8 cores and nothing else running, just above
+the 15 minutes aimed at (1,423 s on the previous tree). On this tree's test
+setup, before the
 second narrowing pass of the RTL, a clean-clone `.ci/run` pinned to two
 cores with `taskset` passed in 3,745 s (62.4 minutes), just above the 60
 minutes aimed at, while other jobs ran on the other six cores. The copies
@@ -138,7 +139,6 @@ of the planted test bugs now reuse the cached objects of the product's
 build, because every testbench names its sources relative to its own
 folder. For an array row's copy 102 of 103 objects came from the cache, and
 the build took 18 s of processor time against 232 s for the first build.
-This tree has not been timed on 8 cores.
 
 ## Layout
 
@@ -244,9 +244,8 @@ queued jobs (1 to 8 and 8 to 1) leaves the array idle for 0 cycles
   array and dequantize testbenches drive correction entries and spans past
   the derived limits; inside the adder trees a stage is checked only when its
   input was in range the cycle before.
-- `.ci/run` takes over 15 minutes on 8 cores (23.7 minutes on the previous
-  tree) and 62.4 minutes on two cores (see Running), so both CI time aims
-  are missed.
+- `.ci/run` takes 15.7 minutes on 8 cores and 62.4 minutes on two cores
+  (see Running), so both CI time aims are narrowly missed.
 - `make coverage` has only run on part of the top-level suite, and coverage
   and formal are not part of CI.
 - Top-level tests with N = 32,768 or 65,536 at batch 4 and 8 run only under
