@@ -130,11 +130,11 @@ are:
 
 `.ci/run` on a clean clone of this tree passed in 939 s (15.7 minutes) on
 the development machine with 8 cores and nothing else running, just above
-the 15 minutes aimed at (1,423 s on the previous tree). On this tree's test
-setup, before the
-second narrowing pass of the RTL, a clean-clone `.ci/run` pinned to two
-cores with `taskset` passed in 3,745 s (62.4 minutes), just above the 60
-minutes aimed at, while other jobs ran on the other six cores. The copies
+the 15 minutes aimed at (1,423 s on the previous tree). With this tree's
+test setup but the RTL before the second narrowing pass, a clean-clone
+`.ci/run` pinned to two cores with `taskset` passed in 3,745 s (62.4
+minutes), just above the 60 minutes aimed at, while other jobs ran on the
+other six cores. The copies
 of the planted test bugs now reuse the cached objects of the product's
 build, because every testbench names its sources relative to its own
 folder. For an array row's copy 102 of 103 objects came from the cache, and
