@@ -227,11 +227,14 @@ mutants-prove:
 	$(MAKE) -C dv/mutants prove
 
 # LAYOUT
-# There is no layout flow yet, because the 24-lane engine is far above the
-# size a layout machine routes (doc/synthesis.rst), so the target fails.
+# The 24-lane engine is past the 40,000 cells a layout run takes whole, so
+# each unit is laid out alone from syn/config.mk, build D apart from the
+# correction unit, which exists only in build R. UNIT=<unit> runs one.
+PNR_UNITS ?= seq wf dec act tbl lut dq cor
 pnr:
-	@echo "pnr: no layout flow yet; the 24-lane engine does not fit a layout run (doc/synthesis.rst)"
-	@exit 1
+	@status=0; for unit in $(if $(filter command line,$(origin UNIT)),$(UNIT),$(PNR_UNITS)); do \
+	  UNIT=$$unit LANES=24 BUILD_R=$$([ $$unit = cor ] && echo 1 || echo 0) syn/pnr.sh || status=1; \
+	done; exit $$status
 
 clean:
 	rm -rf build dv/tb/sim_build dv/unit/*/sim_build

@@ -5,16 +5,24 @@ create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
 # PORT DELAYS
-# The AXI peers are registered, so 40 % of the cycle is left outside the block
-# for the peer's clock-to-output and the wire.
+# The AXI peers and the neighbouring units are registered, so 40 % of the
+# cycle is left outside the block for the peer's clock-to-output or setup and
+# the wire. The minimum input delay of 2 % is a fast peer's clock-to-output,
+# and the minimum output delay of -2 % is a peer's hold time.
+set max_budget [expr {0.40 * $clk_period}]
+set min_budget [expr {0.02 * $clk_period}]
 set non_clock_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
-set_input_delay -max [expr {0.4 * $clk_period}] -clock clk $non_clock_inputs
-set_input_delay -min 20 -clock clk $non_clock_inputs
-set_output_delay -max [expr {0.4 * $clk_period}] -clock clk [all_outputs]
-set_output_delay -min -20 -clock clk [all_outputs]
+set_input_delay -max $max_budget -clock clk $non_clock_inputs
+set_input_delay -min $min_budget -clock clk $non_clock_inputs
+set_output_delay -max $max_budget -clock clk [all_outputs]
+set_output_delay -min [expr {-$min_budget}] -clock clk [all_outputs]
 
 # RESET
-# The reset input is asynchronous and drives only the asynchronous pins of the
-# synchronizer, so it has no timing requirement. Its release is timed from the
-# synchronizer output.
-set_false_path -from [get_ports rst_n]
+# At the top the reset input drives only the asynchronous pins of the
+# synchronizer, so it has no timing requirement and its release is timed from
+# the synchronizer output. A unit's rst_n is that output, so in a unit run it
+# keeps the port delays above and its recovery and removal are timed.
+set design_name [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : $::env(DESIGN)}]
+if {$design_name eq "prs_top"} {
+  set_false_path -from [get_ports rst_n]
+}

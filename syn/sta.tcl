@@ -13,9 +13,15 @@ link_design $::env(DESIGN)
 read_sdc $::env(SDC)
 set report_dir $::env(REPORT_DIR)
 
-# Recovery and removal checks are off because the reset nets are unbuffered
-# until placement, so only data pins are timed here. The layout run times them.
-set sta_recovery_removal_checks_enabled 0
+# Before placement the reset nets are unbuffered, so recovery and removal are
+# timed only on a routed netlist, which comes with its parasitics.
+if {[info exists ::env(SPEF)] && $::env(SPEF) ne ""} {
+  read_spef $::env(SPEF)
+  set_propagated_clock [all_clocks]
+  set sta_recovery_removal_checks_enabled 1
+} else {
+  set sta_recovery_removal_checks_enabled 0
+}
 
 # CELL COUNT
 proc unit_of {name} {
