@@ -18,3 +18,7 @@ lint_off -rule UNUSEDSIGNAL -file "*" -match "*s_axil_*prot*"
 // The synchronizer's last stage is the asynchronous reset of the whole block,
 // and it is itself clocked from the stage before it.
 lint_off -rule SYNCASYNCNET -file "*rtl/common/prs_sync_rst.v"
+
+// The clock gate's simulation model is the transparent-low latch of the
+// library cell, which the flow maps to that cell.
+lint_off -rule LATCH -file "*rtl/common/prs_clk_gate.v"

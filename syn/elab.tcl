@@ -5,11 +5,13 @@ yosys hierarchy -check -top prs_top
 # CHECKS
 # The layout flow only warns on a latch or a combinational loop, so both fail
 # here, with undriven and multiply driven nets.
+# The clock gate's model is the one latch allowed, and in the cone check it
+# cuts like a flop.
 yosys proc
+yosys select -assert-none t:\$dlatch t:\$adlatch %u t:\$dlatchsr %u t:\$sr %u a:src=*prs_clk_gate.v* %d
 yosys flatten
 yosys opt_clean
 yosys check -assert
-yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
 
 # COMBINATIONAL PATHS
 # No output may depend on an input in the same cycle. Cones are followed
@@ -28,7 +30,7 @@ set comb_types {
 }
 set seq_types {
   $dff $dffe $adff $adffe $aldff $aldffe $sdff $sdffe $sdffce $memwr $memwr_v2
-  $meminit $meminit_v2
+  $meminit $meminit_v2 $dlatch
 }
 
 # A flop is a cut only if it loads a constant on reset, a memory write only if

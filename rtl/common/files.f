@@ -1,4 +1,5 @@
 rtl/common/prs_sync_rst.v
 rtl/common/prs_clk_gate.v
+rtl/common/prs_gated_reg.v
 rtl/common/prs_ram_sp.v
 rtl/common/prs_fifo.v

@@ -14,12 +14,14 @@ module prs_clk_gate (
   );
 `else
   // LATCH MODEL
-  // A falling-edge flop stands in for the transparent-low latch, so the
-  // enable is stable for the whole high phase.
+  // The enable passes while the clock is low and holds while it is high, as
+  // in the library cell.
   reg en_latched;
 
-  always @(negedge clk) begin
-    en_latched <= en;
+  always @(*) begin
+    if (!clk) begin
+      en_latched = en;
+    end
   end
 
   assign gclk = clk & en_latched;

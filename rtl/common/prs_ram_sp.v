@@ -46,19 +46,35 @@ module prs_ram_sp #(
       end
     end else begin : g_model
       // BEHAVIOURAL MODEL
-      // Read data holds until the next read. The platform macro model
-      // instead drives its read port on every access, writes included,
-      // and X on a cycle without access.
+      // The macro's read port is only defined in the cycle after a read, so
+      // the model drives X there on every other cycle, writes included.
+      // A two-state simulator gets a new random value each time instead.
       reg [WIDTH-1:0] mem       [0:DEPTH-1];
       reg [WIDTH-1:0] rdata_reg;
 
+`ifdef VERILATOR
+      localparam integer WORDS = (WIDTH + 31) / 32;
+      reg [WORDS*32-1:0] garbage;
+      integer word;
+
+      always @(*) begin
+        garbage = {WORDS * 32{1'b0}};
+        for (word = 0; word < WORDS; word = word + 1) begin
+          garbage[word*32+:32] = $urandom;
+        end
+      end
+`else
+      wire [WIDTH-1:0] garbage = {WIDTH{1'bx}};
+`endif
+
       always @(posedge clk) begin
-        if (ce) begin
-          if (we) begin
-            mem[addr] <= wdata;
-          end else begin
-            rdata_reg <= mem[addr];
-          end
+        if (ce && we) begin
+          mem[addr] <= wdata;
+        end
+        if (ce && !we) begin
+          rdata_reg <= mem[addr];
+        end else begin
+          rdata_reg <= garbage[WIDTH-1:0];
         end
       end
 
