@@ -11,11 +11,33 @@ set_clock_uncertainty 50 [get_clocks clk]
 # and the minimum output delay of -2 % is a peer's hold time.
 set max_budget [expr {0.40 * $clk_period}]
 set min_budget [expr {0.02 * $clk_period}]
+
+# The peers are clocked from the same tree, so port delays are taken from the
+# clock pin of a flop on the ungated tree rather than from the clock port.
+# Without this a unit run sees every input launched at the port edge, about
+# one insertion delay ahead of any flop, and hold repair floods the inputs.
+proc prs_reference_pin {} {
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    set gated 0
+    foreach driver [get_pins -quiet -of_objects [get_nets -of_objects $pin] -filter "direction == output"] {
+      if {[string match ICG* [get_property [get_cells -of_objects $driver] ref_name]]} {
+        set gated 1
+      }
+    }
+    if {!$gated} {
+      return $pin
+    }
+  }
+  return ""
+}
+set reference_pin [prs_reference_pin]
+set reference [expr {$reference_pin eq "" ? {} : [list -reference_pin $reference_pin]}]
+
 set non_clock_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
-set_input_delay -max $max_budget -clock clk $non_clock_inputs
-set_input_delay -min $min_budget -clock clk $non_clock_inputs
-set_output_delay -max $max_budget -clock clk [all_outputs]
-set_output_delay -min [expr {-$min_budget}] -clock clk [all_outputs]
+set_input_delay -max $max_budget -clock clk {*}$reference $non_clock_inputs
+set_input_delay -min $min_budget -clock clk {*}$reference $non_clock_inputs
+set_output_delay -max $max_budget -clock clk {*}$reference [all_outputs]
+set_output_delay -min [expr {-$min_budget}] -clock clk {*}$reference [all_outputs]
 
 # RESET
 # At the top the reset input drives only the asynchronous pins of the
