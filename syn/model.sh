@@ -2,7 +2,7 @@
 # Model-checks every Murphi model in model/ with rumur.
 set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
-work=$root/build/model
+work=${MODEL_BUILD:-$root/build/model}
 mkdir -p "$work"
 command -v rumur >/dev/null || { echo "rumur is not installed"; exit 1; }
 status=0

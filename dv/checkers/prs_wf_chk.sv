@@ -18,7 +18,9 @@ module prs_wf_chk #(
     input wire              m_axi_w_arready,
     input wire [       1:0] m_axi_w_rid,
     input wire [     511:0] m_axi_w_rdata,
+    /* verilator lint_off UNUSEDSIGNAL */  // the beat stream keeps only the error bit
     input wire [       1:0] m_axi_w_rresp,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire              m_axi_w_rlast,
     input wire              m_axi_w_rvalid,
     input wire              m_axi_w_rready,
@@ -41,7 +43,7 @@ module prs_wf_chk #(
   localparam integer LAPS = SLOTS / IDS;
   localparam integer LAP_W = $clog2(LAPS);
   localparam integer POS_W = 32;
-  localparam integer TRACK_RANGE = 1024;  // two laps of the slots in whole bursts
+  localparam integer TRACK_RANGE = 64;  // four whole bursts
   localparam [7:0] BURST_LEN_END = BURST_BEATS[7:0];
   localparam [BOUNDARY_W:0] BOUNDARY_BEATS = BURST_BEATS[BOUNDARY_W:0];
   localparam [7:0] FLIGHT_MAX = FLIGHT[7:0];
@@ -190,38 +192,62 @@ module prs_wf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       prs_wf_idle |-> (outstanding == 8'd0) && !m_axi_w_arvalid);
 
-  // TRACKED BEAT
-  // One beat position, drawn at random per run, is followed from the R
-  // channel to the beat stream and must come out at its own position.
-  reg [POS_W-1:0] track_pos;
+  // TRACKED BEATS
+  // Two beat positions in request order are followed from the R channel to
+  // the beat stream, the same properties as the proof's two tagged beats.
+  // Each must leave once, at its own position, after it was accepted, and
+  // the first before the second. A new pair is drawn from the beats not yet
+  // requested whenever the second leaves, so one run checks many pairs.
   reg [POS_W-1:0] issued_beats;
+  reg [POS_W-1:0] accepted_beats;
   reg [POS_W-1:0] out_beats;
   reg [POS_W-1:0] burst_base[0:SLOTS-1];
   reg [SLOT_W-1:0] slot_count;
   reg [SLOT_W-1:0] id_slot[0:IDS-1][0:LAPS-1];
-  reg track_seen;
-  reg [511:0] track_data;
-  /* verilator lint_off UNUSEDSIGNAL */  // the beat stream keeps only the error bit
-  reg [1:0] track_resp;
-  /* verilator lint_on UNUSEDSIGNAL */
+  reg [POS_W-1:0] first_pos;
+  reg [POS_W-1:0] second_pos;
+  reg first_seen;
+  reg first_left;
+  reg second_seen;
+  reg [511:0] first_data;
+  reg [511:0] second_data;
+  reg first_err;
+  reg second_err;
   wire [SLOT_W-1:0] r_slot = id_slot[r_index][id_head[r_index]];
   wire [POS_W-1:0] r_pos = burst_base[r_slot] + {{(POS_W - 8) {1'b0}}, id_beats[r_index]};
+  wire r_known = r_fire && (id_outstanding[r_index] != 8'd0);
+  wire out_first = out_fire && (out_beats == first_pos);
+  wire out_second = out_fire && (out_beats == second_pos);
+  reg [POS_W-1:0] draw_offset;
+  reg [POS_W-1:0] draw_gap;
+  wire [POS_W-1:0] draw_first = issued_beats + draw_offset;
 
-  initial begin
-    track_pos = $urandom % TRACK_RANGE;
+  always @(posedge clk) begin
+    draw_offset <= $urandom % TRACK_RANGE;
+    draw_gap    <= 1 + ($urandom % TRACK_RANGE);
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issued_beats <= {POS_W{1'b0}};
+      accepted_beats <= {POS_W{1'b0}};
       out_beats <= {POS_W{1'b0}};
       slot_count <= {SLOT_W{1'b0}};
-      track_seen <= 1'b0;
+      first_pos <= $urandom % TRACK_RANGE;
+      second_pos <= TRACK_RANGE + ($urandom % TRACK_RANGE);
+      first_seen <= 1'b0;
+      first_left <= 1'b0;
+      second_seen <= 1'b0;
     end else if (prs_seq_flush) begin
       issued_beats <= {POS_W{1'b0}};
+      accepted_beats <= {POS_W{1'b0}};
       out_beats <= {POS_W{1'b0}};
       slot_count <= {SLOT_W{1'b0}};
-      track_seen <= 1'b0;
+      first_pos <= draw_offset;
+      second_pos <= draw_offset + draw_gap;
+      first_seen <= 1'b0;
+      first_left <= 1'b0;
+      second_seen <= 1'b0;
     end else begin
       if (ar_fire) begin
         burst_base[slot_count] <= issued_beats;
@@ -229,24 +255,56 @@ module prs_wf_chk #(
         issued_beats <= issued_beats + {{(POS_W - 8) {1'b0}}, m_axi_w_arlen} + 1'b1;
         slot_count <= slot_count + 1'b1;
       end
-      if (r_fire && id_outstanding[r_index] != 8'd0 && r_pos == track_pos) begin
-        track_seen <= 1'b1;
-        track_data <= m_axi_w_rdata;
-        track_resp <= m_axi_w_rresp;
+      if (r_known) begin
+        accepted_beats <= accepted_beats + 1'b1;
+      end
+      if (r_known && (r_pos == first_pos)) begin
+        first_seen <= 1'b1;
+        first_data <= m_axi_w_rdata;
+        first_err  <= m_axi_w_rresp[1];
+      end
+      if (r_known && (r_pos == second_pos)) begin
+        second_seen <= 1'b1;
+        second_data <= m_axi_w_rdata;
+        second_err  <= m_axi_w_rresp[1];
       end
       if (out_fire) begin
         out_beats <= out_beats + 1'b1;
       end
+      if (out_first) begin
+        first_left <= 1'b1;
+      end
+      if (out_second) begin
+        first_pos   <= draw_first;
+        second_pos  <= draw_first + draw_gap;
+        first_seen  <= 1'b0;
+        first_left  <= 1'b0;
+        second_seen <= 1'b0;
+      end
     end
   end
 
-  a_tracked_beat :
+  a_first_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (out_fire && out_beats == track_pos) |->
-      track_seen && (prs_wf_data == track_data) && (prs_wf_resp == {track_resp[1], 1'b0}));
+      out_first |-> first_seen && !first_left && (prs_wf_data == first_data)
+      && (prs_wf_resp == {first_err, 1'b0}));
 
-  a_no_output_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n) out_beats <= issued_beats);
+  a_second_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_second |-> second_seen && (prs_wf_data == second_data)
+      && (prs_wf_resp == {second_err, 1'b0}));
+
+  a_request_order :
+  assert property (@(posedge clk) disable iff (!rst_n) out_second |-> first_left);
+
+  a_nothing_unrequested :
+  assert property (@(posedge clk) disable iff (!rst_n) out_fire |-> (out_beats < issued_beats));
+
+  a_nothing_unaccepted :
+  assert property (@(posedge clk) disable iff (!rst_n) out_fire |-> (out_beats < accepted_beats));
+
+  c_pair_checked :
+  cover property (@(posedge clk) disable iff (!rst_n) out_second && first_left);
 
 endmodule
 

@@ -1,7 +1,12 @@
-BUILD ?= ../../build/wf/formal
+BUILD ?= ../../build/formal_wf
 
-all: bmc
+# The proof is k-induction, so an induction step that fails leaves it
+# undecided and sby exits non-zero, as it does on the time limit.
+all: prove cover
 
-bmc bmc_no_flush prove cover:
+prove cover:
 	mkdir -p $(BUILD)
 	TMPDIR=/tmp sby -f -d $(BUILD)/$@ prs_wf.sby $@
+	@grep -h "Elapsed clock time" $(BUILD)/$@/logfile.txt
+
+.PHONY: all prove cover

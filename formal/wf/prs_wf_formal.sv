@@ -1,87 +1,79 @@
-// Formal harness of the weight fetch: AXI read memory and one tracked beat.
+// Formal harness of the weight fetch: free read responder and two tagged beats.
 module prs_wf_formal #(
     parameter integer SLOTS       = 4,
     parameter integer FLIGHT      = 2,
     parameter integer BURST_BEATS = 2,
     parameter integer IDS         = 2,
-    parameter integer MAX_BEATS   = 6,
-    parameter integer POS_W       = 6,
-    parameter integer ADDR_W      = 12,
-    parameter integer DATA_SEEN_W = 2
+    parameter integer ADDR_W      = 8,
+    parameter integer JOB_BEATS_W = 3
 ) (
-    input wire                   clk,
-    input wire                   rst_n,
+    input wire clk,
+    input wire rst_n,
+
+    // JOBS
     input wire                   cmd_valid,
     input wire                   cmd_slot,
-    input wire                   arready,
-    input wire                   rvalid,
-    input wire [            1:0] rid,
-    input wire [DATA_SEEN_W-1:0] rdata_low,
-    input wire [            1:0] rresp,
-    input wire                   dec_ready,
-    input wire                   flush_req,
-    input wire                   flush,
+    input wire [     ADDR_W-7:0] job_block0,
+    input wire [     ADDR_W-7:0] job_block1,
+    input wire [JOB_BEATS_W-1:0] job_beats0,
+    input wire [JOB_BEATS_W-1:0] job_beats1,
 
-    // held constant by assumption, because read_slang drops the anyconst attribute
-    input wire [ADDR_W-7:0] job_beat_addr0,
-    input wire [ADDR_W-7:0] job_beat_addr1,
-    input wire [       2:0] job_beats0,
-    input wire [       2:0] job_beats1,
-    input wire [ POS_W-1:0] track_pos
+    // PORT
+    input wire       arready,
+    input wire       rvalid,
+    input wire [1:0] rid,
+    input wire [1:0] rdata,
+    input wire [1:0] rresp,
+
+    // DECODER AND FLUSH
+    input wire dec_ready,
+    input wire flush_req,
+    input wire flush,
+
+    // TAG CHOICE
+    input wire                           first_pick,
+    input wire [$clog2(BURST_BEATS)-1:0] first_pick_beat,
+    input wire                           second_pick,
+    input wire [$clog2(BURST_BEATS)-1:0] second_pick_beat
 );
 
-  localparam integer JI_W = 309;
-  localparam integer JI_W_ADDR = 45;
-  localparam integer JI_W_LEN = 85;
-  localparam integer LAPS = SLOTS / IDS;
+  /* verilator lint_off UNUSEDPARAM */
+  `include "prs_defs.vh"
+  `include "prs_cmd.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
-  // The proof builds a narrow data path. Any misplaced beat can still carry a
-  // value of its own, which is all the tracked-beat check needs.
-  wire [DATA_SEEN_W-1:0] rdata = rdata_low;
+  localparam integer BEAT_W = $clog2(BURST_BEATS);
+  localparam integer ID_W = $clog2(IDS);
 
   // JOB RECORDS
-  wire [JI_W-1:0] job_record0 = {
-    {(JI_W - JI_W_LEN - 32) {1'b0}},
-    {23'd0, job_beats0, 6'd0},
-    {(40 - ADDR_W) {1'b0}},
-    job_beat_addr0,
-    6'd0,
-    {JI_W_ADDR{1'b0}}
-  };
-  wire [JI_W-1:0] job_record1 = {
-    {(JI_W - JI_W_LEN - 32) {1'b0}},
-    {23'd0, job_beats1, 6'd0},
-    {(40 - ADDR_W) {1'b0}},
-    job_beat_addr1,
-    6'd0,
-    {JI_W_ADDR{1'b0}}
-  };
-  wire [2*JI_W-1:0] job_info = {job_record1, job_record0};
+  // A job is read only when its command is taken, so the fields are free on
+  // every other cycle.
+  reg [2*PRS_JI_W-1:0] job_info;
+
+  always @(*) begin
+    job_info = {2 * PRS_JI_W{1'b0}};
+    job_info[PRS_JI_W_ADDR+:ADDR_W] = {job_block0, 6'd0};
+    job_info[PRS_JI_W_LEN+:32] = {{(26 - JOB_BEATS_W) {1'b0}}, job_beats0, 6'd0};
+    job_info[PRS_JI_W+PRS_JI_W_ADDR+:ADDR_W] = {job_block1, 6'd0};
+    job_info[PRS_JI_W+PRS_JI_W_LEN+:32] = {{(26 - JOB_BEATS_W) {1'b0}}, job_beats1, 6'd0};
+  end
 
   // DESIGN
-  wire [1:0] m_arid;
+  wire [       1:0] m_arid;
   wire [ADDR_W-1:0] m_araddr;
-  wire [7:0] m_arlen;
-  wire [2:0] m_arsize;
-  wire [1:0] m_arburst;
-  wire m_arvalid;
-  wire m_rready;
-  wire cmd_ready;
-  wire out_valid;
-  wire [DATA_SEEN_W-1:0] out_data;
-  wire [1:0] out_resp;
-  wire out_last;
-  wire out_slot;
-  wire idle;
-  reg [7:0] r_beat[0:IDS-1];
-  reg [7:0] q_len[0:IDS-1][0:LAPS-1];
-  reg [POS_W-1:0] q_base[0:IDS-1][0:LAPS-1];
-  reg [1:0] q_head[0:IDS-1];
-  reg [2:0] q_count[0:IDS-1];
-  wire r_id_ok = (rid < IDS);
-  wire [0:0] r_idx = rid[0];
-  wire r_has = r_id_ok && (q_count[r_idx] != 0);
-  wire rlast = r_has && (r_beat[r_idx] == q_len[r_idx][q_head[r_idx]%LAPS]);
+  wire [       7:0] m_arlen;
+  wire [       2:0] m_arsize;
+  wire [       1:0] m_arburst;
+  wire              m_arvalid;
+  wire              m_rready;
+  wire              cmd_ready;
+  wire              out_valid;
+  wire [       1:0] out_data;
+  wire [       1:0] out_resp;
+  wire              out_last;
+  wire              out_slot;
+  wire              idle;
+  wire              rlast;
 
   prs_wf #(
       .ADDR_W     (ADDR_W),
@@ -89,7 +81,7 @@ module prs_wf_formal #(
       .FLIGHT     (FLIGHT),
       .BURST_BEATS(BURST_BEATS),
       .IDS        (IDS),
-      .DATA_W     (DATA_SEEN_W)
+      .DATA_W     (2)
   ) dut (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -121,129 +113,121 @@ module prs_wf_formal #(
       .prs_wf_idle      (idle)
   );
 
-  // ENVIRONMENT
-  reg init_done = 1'b0;
-  reg [POS_W-1:0] issued;
-  reg [POS_W-1:0] received;
-  reg [POS_W-1:0] emitted;
-  reg track_seen;
-  reg [3:0] bursts;
-  reg reused;
-  reg [POS_W-1:0] reuse_base;
-  reg [DATA_SEEN_W-1:0] track_data;
-  reg [1:0] track_resp;
-  wire ar_fire = m_arvalid && arready;
-  wire r_fire = rvalid && m_rready;
-  wire out_fire = out_valid && dec_ready;
-  wire [0:0] ar_idx = m_arid[0];
-  wire [POS_W-1:0] r_pos = q_base[r_idx][q_head[r_idx]%LAPS] + r_beat[r_idx][POS_W-1:0];
-  integer i;
-
-  reg [2*(ADDR_W-6)+6+POS_W-1:0] held;
-  wire [2*(ADDR_W-6)+6+POS_W-1:0] held_now = {
-    job_beat_addr0, job_beat_addr1, job_beats0, job_beats1, track_pos
-  };
+  // RESPONDER AND TAGS
+  wire       ar_fire = m_arvalid && arready;
+  wire       r_fire = rvalid && m_rready;
+  wire       r_known;
+  wire [1:0] r_symbol;
+  reg        init_done = 1'b0;
 
   always @(posedge clk) begin
     init_done <= 1'b1;
-    held <= held_now;
   end
 
-  assume property (@(posedge clk) !init_done || (held_now == held));
+  prs_wf_formal_env #(
+      .SLOTS      (SLOTS),
+      .BURST_BEATS(BURST_BEATS),
+      .IDS        (IDS),
+      .BEAT_W     (BEAT_W),
+      .ID_W       (ID_W)
+  ) u_env (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (flush),
+      .ar_fire         (ar_fire),
+      .ar_index        (m_arid[ID_W-1:0]),
+      .ar_last         (m_arlen[BEAT_W-1:0]),
+      .r_fire          (r_fire),
+      .rid             (rid),
+      .r_err           (rresp[1]),
+      .r_known         (r_known),
+      .rlast           (rlast),
+      .r_symbol        (r_symbol),
+      .out_fire        (out_valid && dec_ready),
+      .out_data        (out_data),
+      .out_resp        (out_resp),
+      .first_pick      (first_pick),
+      .first_pick_beat (first_pick_beat),
+      .second_pick     (second_pick),
+      .second_pick_beat(second_pick_beat)
+  );
 
+  // ENVIRONMENT
   assume property (@(posedge clk) init_done == rst_n);
-  assume property (@(posedge clk) (job_beats0 != 0) && (job_beats0 <= MAX_BEATS));
-  assume property (@(posedge clk) (job_beats1 != 0) && (job_beats1 <= MAX_BEATS));
-  assume property (@(posedge clk) !rvalid || (r_has && m_rready));
+  assume property (@(posedge clk) (job_beats0 != 0) && (job_beats1 != 0));
+  assume property (@(posedge clk) !rvalid || (r_known && m_rready));
+  assume property (@(posedge clk) !r_fire || (rdata == r_symbol));
   assume property (@(posedge clk) !flush || (flush_req && idle));
 
-`ifdef PRS_WF_FORMAL_NO_FLUSH
-  // Without the flush the same depth reaches further into slot reuse.
-  assume property (@(posedge clk) !flush_req);
-`endif
+  // INVARIANTS
+  wire first_queued;
+  wire second_queued;
 
-  // Positions count from reset or flush and stay below the counter range.
-  assume property (@(posedge clk) issued < (1 << POS_W) - 2 * BURST_BEATS);
+  `define WF_ROB dut.u_rob
+  `define WF_ISSUE dut.u_issue
+  `include "prs_wf_rob_invariants.svh"
+  `undef WF_ROB
+  `undef WF_ISSUE
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      issued <= 0;
-      received <= 0;
-      emitted <= 0;
-      track_seen <= 1'b0;
-      bursts <= 0;
-      reused <= 1'b0;
-      for (i = 0; i < IDS; i = i + 1) begin
-        r_beat[i]  <= 0;
-        q_head[i]  <= 0;
-        q_count[i] <= 0;
-      end
-    end else if (flush) begin
-      issued <= 0;
-      received <= 0;
-      emitted <= 0;
-      track_seen <= 1'b0;
-      bursts <= 0;
-      reused <= 1'b0;
-      for (i = 0; i < IDS; i = i + 1) begin
-        r_beat[i]  <= 0;
-        q_head[i]  <= 0;
-        q_count[i] <= 0;
-      end
-    end else begin
-      if (ar_fire) begin
-        q_len[ar_idx][(q_head[ar_idx]+q_count[ar_idx])%LAPS] <= m_arlen;
-        q_base[ar_idx][(q_head[ar_idx]+q_count[ar_idx])%LAPS] <= issued;
-        issued <= issued + m_arlen[POS_W-1:0] + 1'b1;
-        bursts <= bursts + (bursts != 4'd15);
-        if (bursts == SLOTS) begin
-          reused <= 1'b1;
-          reuse_base <= issued;
-        end
-      end
-      if (r_fire) begin
-        received <= received + 1'b1;
-        if (r_pos == track_pos) begin
-          track_seen <= 1'b1;
-          track_data <= rdata;
-          track_resp <= rresp;
-        end
-        if (rlast) begin
-          r_beat[r_idx] <= 0;
-          q_head[r_idx] <= (q_head[r_idx] + 1) % LAPS;
-        end else begin
-          r_beat[r_idx] <= r_beat[r_idx] + 1'b1;
-        end
-      end
-      for (i = 0; i < IDS; i = i + 1) begin
-        q_count[i] <= q_count[i] + ((ar_fire && ar_idx == i) ? 3'd1 : 3'd0)
-            - ((r_fire && rlast && r_idx == i) ? 3'd1 : 3'd0);
-      end
-      if (out_fire) begin
-        emitted <= emitted + 1'b1;
-      end
+  // The output queue holds drained beats in drain order, each tagged beat at
+  // most once.
+  wire [ 1:0] out_count = dut.u_out.prs_wf_count;
+  wire [ 2:0] out_read = dut.u_out.u_queue.read_sel;
+  wire [ 2:0] out_write = dut.u_out.u_queue.write_sel;
+  wire [17:0] out_entries = dut.u_out.u_queue.entries;
+  wire [ 2:0] out_read_next = {out_read[1:0], out_read[2]};
+  wire [ 2:0] out_read_after = {out_read_next[1:0], out_read_next[2]};
+  wire [ 1:0] out_read_index = out_read[1] ? 2'd1 : out_read[2] ? 2'd2 : 2'd0;
+  wire [ 2:0] queued_first;
+  wire [ 2:0] queued_second;
+  wire [ 5:0] queued_place;
+
+  genvar q;
+  generate
+    for (q = 0; q < 3; q = q + 1) begin : g_queue
+      wire [1:0] place = (q >= out_read_index) ? (q - out_read_index) : (q + 3 - out_read_index);
+      wire held = place < out_count;
+      wire [1:0] data = out_entries[q*6+:2];
+      wire [1:0] resp = out_entries[q*6+2+:2];
+
+      assign queued_first[q] = held && (data == 2'd1);
+      assign queued_second[q] = held && (data == 2'd2);
+      assign queued_place[q*2+:2] = place;
+
+      q_entry :
+      assert property (@(posedge clk)
+          !(rst_n && held) || ((data != 2'd3)
+          && ((data != 2'd1) || ((first_state == 2'd2) && first_drained
+          && (resp == {u_env.first_err, 1'b0})))
+          && ((data != 2'd2) || ((second_state == 2'd2) && second_drained
+          && (resp == {u_env.second_err, 1'b0})))));
     end
-  end
+  endgenerate
 
-  // NOTHING LOST, DUPLICATED OR REORDERED
-  a_tracked_beat :
+  assign first_queued  = |queued_first;
+  assign second_queued = |queued_second;
+  wire [1:0] first_place = queued_first[1] ? queued_place[2+:2]
+      : queued_first[2] ? queued_place[4+:2] : queued_place[0+:2];
+  wire [1:0] second_place = queued_second[1] ? queued_place[2+:2]
+      : queued_second[2] ? queued_place[4+:2] : queued_place[0+:2];
+
+  q_pointers :
   assert property (@(posedge clk)
-      !(rst_n && !flush && out_fire && emitted == track_pos)
-      || (track_seen && out_data == track_data && out_resp == {track_resp[1], 1'b0}));
+      !rst_n || (((out_read == 3'b001) || (out_read == 3'b010) || (out_read == 3'b100))
+      && (out_write == ((out_count == 2'd1) ? out_read_next
+      : (out_count == 2'd2) ? out_read_after : out_read))
+      && (out_valid == (out_count != 2'd0))
+      && ({1'b0, out_count} + {2'd0, dut.u_rob.prs_wf_rd_valid_s2} <= 3'd3)));
 
-  a_no_beat_from_nowhere :
-  assert property (@(posedge clk) !rst_n || (emitted <= received));
-
-  a_idle_quiet :
+  q_unique :
   assert property (@(posedge clk)
-      !(rst_n && idle) || (!m_arvalid && q_count[0] == 0 && q_count[1] == 0));
+      !rst_n || (((queued_first & (queued_first - 3'd1)) == 3'd0)
+      && ((queued_second & (queued_second - 3'd1)) == 3'd0)));
 
-  // SLOT REUSE
-  // The first beat of the first burst placed in a slot used before.
-  c_reused_slot_drained :
-  cover property (@(posedge clk) rst_n && !flush && reused && out_fire && emitted == reuse_base);
-
-  a_outstanding_bound :
-  assert property (@(posedge clk) !rst_n || (q_count[0] + q_count[1] <= FLIGHT));
+  q_order :
+  assert property (@(posedge clk)
+      !rst_n || ((!second_queued || (first_state == 2'd3) || (first_queued && (first_place < second_place)))
+      && !(rd_valid && rd_first && second_queued)
+      && (!(rd_valid && rd_second) || (first_state == 2'd3) || first_queued)));
 
 endmodule

@@ -63,6 +63,10 @@ module prs_ram_sp #(
           garbage[word*32+:32] = $urandom;
         end
       end
+`elsif PRS_FORMAL
+      // Left undriven so that a proof takes it as a free value on every
+      // cycle. An X constant would be folded away by the tool.
+      wire [WIDTH-1:0] garbage;
 `else
       wire [WIDTH-1:0] garbage = {WIDTH{1'bx}};
 `endif

@@ -26,9 +26,8 @@ module prs_dq_bq #(
   reg [PTR_W:0] ram_count;
   reg rd_pending;
   reg rd_bank;
-  reg stage_wr;
-  reg stage_rd;
-  reg [1:0] stage_count;
+  wire stage_valid;
+  wire [1:0] stage_count;
   wire [2:0] head_count;
 
   // BYPASS, WRITE AND READ
@@ -42,7 +41,7 @@ module prs_dq_bq #(
   wire stage_full = (stage_count == 2'd2);
   wire bypass = in_valid & ram_empty & (stage_count == 2'd0) & ~rd_pending &
       (head_count != HEAD_DEPTH[2:0]);
-  wire write_wanted = (stage_count != 2'd0);
+  wire write_wanted = stage_valid;
   wire read_wanted = ~ram_empty & (head_count + {2'b00, rd_pending} < HEAD_DEPTH[2:0]);
   wire bank_clash = write_wanted & read_wanted & (wr_ptr[0] == rd_ptr[0]);
   wire ram_write = write_wanted & ~(bank_clash & ~stage_full);
@@ -56,18 +55,12 @@ module prs_dq_bq #(
       ram_count <= {(PTR_W + 1) {1'b0}};
       rd_pending <= 1'b0;
       rd_bank <= 1'b0;
-      stage_wr <= 1'b0;
-      stage_rd <= 1'b0;
-      stage_count <= 2'd0;
     end else if (clear) begin
       wr_ptr <= {PTR_W{1'b0}};
       rd_ptr <= {PTR_W{1'b0}};
       ram_count <= {(PTR_W + 1) {1'b0}};
       rd_pending <= 1'b0;
       rd_bank <= 1'b0;
-      stage_wr <= 1'b0;
-      stage_rd <= 1'b0;
-      stage_count <= 2'd0;
     end else begin
       if (ram_write) begin
         wr_ptr <= (wr_ptr == DEPTH[PTR_W-1:0] - 1'b1) ? {PTR_W{1'b0}} : wr_ptr + 1'b1;
@@ -78,13 +71,6 @@ module prs_dq_bq #(
       ram_count <= ram_count + {{PTR_W{1'b0}}, ram_write} - {{PTR_W{1'b0}}, ram_read};
       rd_pending <= ram_read;
       rd_bank <= rd_ptr[0];
-      if (stage_push) begin
-        stage_wr <= ~stage_wr;
-      end
-      if (ram_write) begin
-        stage_rd <= ~stage_rd;
-      end
-      stage_count <= stage_count + {1'b0, stage_push} - {1'b0, ram_write};
     end
   end
 
@@ -92,27 +78,24 @@ module prs_dq_bq #(
   // The entry at the stage write pointer loads on every cycle. It is free
   // unless the stage is full, and a full stage always writes, so the entry
   // is freed in the same cycle.
-  wire [WIDTH-1:0] stage_entry[0:1];
+  wire [WIDTH-1:0] stage_head;
 
-  genvar s;
-  generate
-    for (s = 0; s < 2; s = s + 1) begin : g_stage
-      wire entry_clk;
-      reg [WIDTH-1:0] entry;
-
-      prs_clk_gate u_gate (
-          .clk (clk),
-          .en  (stage_wr == s),
-          .gclk(entry_clk)
-      );
-
-      always @(posedge entry_clk) begin
-        entry <= in_data;
-      end
-
-      assign stage_entry[s] = entry;
-    end
-  endgenerate
+  prs_gated_fifo #(
+      .WIDTH  (WIDTH),
+      .DEPTH  (2),
+      .COUNT_W(2),
+      .PRELOAD(2)
+  ) u_stage (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .push     (stage_push),
+      .push_data(in_data),
+      .pop      (ram_write),
+      .valid    (stage_valid),
+      .count    (stage_count),
+      .head     (stage_head)
+  );
 
   // BANKS
   wire [RAM_W-1:0] bank_rdata[0:1];
@@ -132,7 +115,7 @@ module prs_dq_bq #(
           .ce   (bank_write | bank_read),
           .we   (bank_write),
           .addr (bank_write ? wr_ptr[PTR_W-1:1] : rd_ptr[PTR_W-1:1]),
-          .wdata({{(RAM_W - WIDTH) {1'b0}}, stage_entry[stage_rd]}),
+          .wdata({{(RAM_W - WIDTH) {1'b0}}, stage_head}),
           .rdata(bank_rdata[b])
       );
     end
@@ -147,55 +130,24 @@ module prs_dq_bq #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [WIDTH-1:0] head_in = rd_pending ? ram_word[WIDTH-1:0] : in_data;
   wire head_push = bypass | rd_pending;
-  wire [WIDTH-1:0] head_entry[0:HEAD_DEPTH-1];
-  reg [1:0] head_wr;
-  reg [1:0] head_rd;
-  reg [2:0] head_count_q;
-
-  assign head_count = head_count_q;
-  assign out_valid  = (head_count_q != 3'd0);
-  assign out_data   = head_entry[head_rd];
   wire pop = out_valid & out_ready;
 
-  genvar e;
-  generate
-    for (e = 0; e < HEAD_DEPTH; e = e + 1) begin : g_head
-      wire entry_clk;
-      reg [WIDTH-1:0] entry;
-
-      prs_clk_gate u_gate (
-          .clk (clk),
-          .en  ((head_count_q != HEAD_DEPTH[2:0]) & (head_wr == e)),
-          .gclk(entry_clk)
-      );
-
-      always @(posedge entry_clk) begin
-        entry <= head_in;
-      end
-
-      assign head_entry[e] = entry;
-    end
-  endgenerate
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_wr <= 2'd0;
-      head_rd <= 2'd0;
-      head_count_q <= 3'd0;
-    end else if (clear) begin
-      head_wr <= 2'd0;
-      head_rd <= 2'd0;
-      head_count_q <= 3'd0;
-    end else begin
-      if (head_push) begin
-        head_wr <= (head_wr == 2'd2) ? 2'd0 : head_wr + 1'b1;
-      end
-      if (pop) begin
-        head_rd <= (head_rd == 2'd2) ? 2'd0 : head_rd + 1'b1;
-      end
-      head_count_q <= head_count_q + {2'b00, head_push} - {2'b00, pop};
-    end
-  end
+  prs_gated_fifo #(
+      .WIDTH  (WIDTH),
+      .DEPTH  (HEAD_DEPTH),
+      .COUNT_W(3),
+      .PRELOAD(1)
+  ) u_head (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .push     (head_push),
+      .push_data(head_in),
+      .pop      (pop),
+      .valid    (out_valid),
+      .count    (head_count),
+      .head     (out_data)
+  );
 
   // OCCUPANCY
   always @(posedge clk or negedge rst_n) begin

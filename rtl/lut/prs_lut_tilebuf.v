@@ -25,85 +25,45 @@ module prs_lut_tilebuf #(
 
   localparam integer BANK_ADDR_W = ROW_W;  // half and row / 2
   localparam integer QUARTERS = LROW_W / USED_W;
-  localparam integer WQ_DEPTH = 2;  // slot pointers are one bit
+  localparam integer WQ_DEPTH = 2;
   localparam integer CNT_W = 2;
 
   // WRITE QUEUE
-  // Only the row address and the pointers are ordinary flops. Each entry's
-  // lane row loads on its own gated clock, so it needs no enable mux.
-  reg  [   CNT_W-1:0] queue_count;
-  reg                 write_slot;
-  reg                 head_slot;
-  wire [WQ_DEPTH-1:0] slot_half;
-  wire [   ROW_W-1:0] slot_row                                              [0:WQ_DEPTH-1];
-  wire [  LROW_W-1:0] slot_data                                             [0:WQ_DEPTH-1];
+  // Each entry holds a whole lane row with its half and row index, and loads
+  // on its own gated clock, so it needs no enable mux.
+  localparam integer ENTRY_W = 1 + ROW_W + LROW_W;
 
-  wire                queue_valid = (queue_count != {CNT_W{1'b0}});
-  wire                queue_in_ready = (queue_count != WQ_DEPTH[CNT_W-1:0]);
-  wire                queue_pop;
-  wire                queue_push = prs_lut_wr_push && queue_in_ready;
+  wire [ CNT_W-1:0] queue_count;
+  wire              queue_valid;
+  wire              queue_in_ready = (queue_count != WQ_DEPTH[CNT_W-1:0]);
+  wire              queue_pop;
+  wire              queue_push = prs_lut_wr_push && queue_in_ready;
+  wire              head_half;
+  wire [ ROW_W-1:0] head_row;
+  wire [LROW_W-1:0] head_data;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      queue_count <= {CNT_W{1'b0}};
-      write_slot  <= 1'b0;
-      head_slot   <= 1'b0;
-    end else if (prs_seq_flush) begin
-      queue_count <= {CNT_W{1'b0}};
-      write_slot  <= 1'b0;
-      head_slot   <= 1'b0;
-    end else begin
-      queue_count <= queue_count + {{(CNT_W - 1) {1'b0}}, queue_push}
-          - {{(CNT_W - 1) {1'b0}}, queue_pop};
-      if (queue_push) begin
-        write_slot <= !write_slot;
-      end
-      if (queue_pop) begin
-        head_slot <= !head_slot;
-      end
-    end
-  end
+  prs_gated_fifo #(
+      .WIDTH  (ENTRY_W),
+      .DEPTH  (WQ_DEPTH),
+      .COUNT_W(CNT_W),
+      .PRELOAD(0)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (prs_seq_flush),
+      .push     (queue_push),
+      .push_data({prs_lut_wr_half, prs_lut_wr_row, prs_lut_wr_data}),
+      .pop      (queue_pop),
+      .valid    (queue_valid),
+      .count    (queue_count),
+      .head     ({head_half, head_row, head_data})
+  );
 
-  genvar slot;
-  generate
-    for (slot = 0; slot < WQ_DEPTH; slot = slot + 1) begin : g_slot
-      wire load = queue_push && (write_slot == slot);
-      wire slot_gclk;
-      reg held_half;
-      reg [ROW_W-1:0] held_index;
-      reg [LROW_W-1:0] held_row;
-
-      always @(posedge clk) begin
-        if (load) begin
-          held_half  <= prs_lut_wr_half;
-          held_index <= prs_lut_wr_row;
-        end
-      end
-
-      prs_clk_gate u_gate (
-          .clk (clk),
-          .en  (load),
-          .gclk(slot_gclk)
-      );
-
-      always @(posedge slot_gclk) begin
-        held_row <= prs_lut_wr_data;
-      end
-
-      assign slot_half[slot] = held_half;
-      assign slot_row[slot]  = held_index;
-      assign slot_data[slot] = held_row;
-    end
-  endgenerate
-
-  wire              head_half = slot_half[head_slot];
-  wire [ ROW_W-1:0] head_row = slot_row[head_slot];
-  wire [LROW_W-1:0] head_data = slot_data[head_slot];
-  wire              head_bank = head_row[0];
+  wire head_bank = head_row[0];
 
   // BANK ARBITRATION
   // The read wins a bank conflict, and the head waits in the queue.
-  wire              read_bank = prs_lut_rd_row_s1[0];
+  wire read_bank = prs_lut_rd_row_s1[0];
   assign queue_pop = queue_valid && !(prs_lut_rd_valid_s1 && (read_bank == head_bank));
 
   wire [CNT_W-1:0] count_next = queue_count + {{(CNT_W - 1) {1'b0}}, prs_lut_wr_push}

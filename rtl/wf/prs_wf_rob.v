@@ -253,29 +253,16 @@ module prs_wf_rob #(
 
       for (entry = 0; entry < SKID_DEPTH; entry = entry + 1) begin : g_skid
         wire load = push && skid_write_sel[entry];
-        reg [SKID_W-1:0] held_beat;
+        wire [SKID_W-1:0] held_beat;
 
-`ifdef PRS_WF_FORMAL
-        // The proof has a single clock, so it sees the gated entry as a flop
-        // with an enable.
-        always @(posedge clk) begin
-          if (load) begin
-            held_beat <= {in_addr, prs_wf_w_data_s2};
-          end
-        end
-`else
-        wire gclk;
-
-        prs_clk_gate u_gate (
+        prs_gated_reg #(
+            .WIDTH(SKID_W)
+        ) u_entry (
             .clk (clk),
-            .en  (load),
-            .gclk(gclk)
+            .load(load),
+            .d   ({in_addr, prs_wf_w_data_s2}),
+            .q   (held_beat)
         );
-
-        always @(posedge gclk) begin
-          held_beat <= {in_addr, prs_wf_w_data_s2};
-        end
-`endif
 
         assign skid_entries[entry*SKID_W+:SKID_W] = held_beat;
         assign skid_match[entry] = skid_held[entry] && (held_beat[DATA_W+:BANK_AW] == read_addr);

@@ -9,9 +9,9 @@ COCOTB_TEST_MODULES := test_wf
 SEED            ?= 1
 SIM_BUILD       ?= $(REPO)/build/wf/sim_build
 
-VERILOG_SOURCES := $(SOURCES)/rtl/common/prs_clk_gate.v \
-                   $(SOURCES)/rtl/common/prs_ram_sp.v \
+VERILOG_SOURCES := $(addprefix $(SOURCES)/,$(shell cat $(REPO)/rtl/common/files.f)) \
                    $(addprefix $(SOURCES)/,$(shell cat $(REPO)/rtl/wf/files.f)) \
+                   $(addprefix $(SOURCES)/,$(shell cat $(REPO)/dv/checkers/common.f)) \
                    $(addprefix $(SOURCES)/,$(shell cat $(REPO)/dv/checkers/wf.f))
 
 # make lint runs Verilator -Wall on these files, so the simulation build leaves
