@@ -18,6 +18,7 @@ module prs_act_chk #(
     input wire [   2*4-1:0] prs_act_tokens,
     input wire              prs_tbl_free_valid,
     input wire [      16:0] prs_tbl_free_bytes,
+    input wire              prs_seq_flush_req,
     input wire              prs_seq_flush,
     input wire              prs_act_idle,
     input wire              prs_act_tag_valid,
@@ -85,9 +86,10 @@ module prs_act_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       prs_seq_act_r_valid |-> (prs_seq_act_r_last == prs_act_tag_pop));
 
-  // The pop side tracks the burst addresses from the job records, so each
-  // popped tag must name the address its burst was requested at. Beats after
-  // an error are dropped unread, and the check stops with the halt.
+  // The pop side tracks the burst addresses itself, so each popped tag must
+  // name the address its burst was requested at. Beats after an error are
+  // dropped unread, so the check stops with the halt and while a flush is
+  // requested.
   logic [ADDR_W-1:0] ar_queue[$];
   logic              expected_valid;
   logic [ADDR_W-1:0] expected_addr;
@@ -113,7 +115,8 @@ module prs_act_chk #(
   end
 
   a_tag_addr :
-  assert property (@(posedge clk) disable iff (!rst_n || prs_seq_flush || prs_act_halt)
+  assert property (@(posedge clk) disable iff (!rst_n || prs_seq_flush_req || prs_seq_flush ||
+                                                prs_act_halt)
       prs_act_tag_pop |-> (expected_valid && (prs_act_tag_addr == expected_addr)));
 
   a_idle_means_idle :
@@ -193,6 +196,7 @@ bind prs_act prs_act_chk #(
     .prs_act_tokens        (prs_act_tokens),
     .prs_tbl_free_valid    (prs_tbl_free_valid),
     .prs_tbl_free_bytes    (prs_tbl_free_bytes),
+    .prs_seq_flush_req     (prs_seq_flush_req),
     .prs_seq_flush         (prs_seq_flush),
     .prs_act_idle          (prs_act_idle),
     .prs_act_tag_valid     (prs_act_tag_valid),

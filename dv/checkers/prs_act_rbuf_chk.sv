@@ -9,6 +9,10 @@ module prs_act_rbuf_chk (
     input wire       job_valid,
     input wire       pop,
     input wire       read,
+    input wire       read_bank,
+    input wire       issue,
+    input wire       half_end,
+    input wire       bank,
     input wire [1:0] loaded,
     input wire [8:0] count
 );
@@ -30,6 +34,11 @@ module prs_act_rbuf_chk (
   assert property (@(posedge clk) disable iff (!rst_n || clear)
       (loaded != 2'b00) |-> (count != 9'd0));
 
+  // A bank's kept half is replaced only once its last group has gone.
+  a_read_replaces_used :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      read |-> (!loaded[read_bank] || (issue && half_end && (bank == read_bank))));
+
   a_pop_stored :
   assert property (@(posedge clk) disable iff (!rst_n || clear) pop |-> (count != 9'd0));
 
@@ -48,6 +57,10 @@ bind prs_act_rbuf prs_act_rbuf_chk u_prs_act_rbuf_chk (
     .job_valid     (job_valid),
     .pop           (pop),
     .read          (read),
+    .read_bank     (read_bank),
+    .issue         (issue),
+    .half_end      (half_end),
+    .bank          (bank),
     .loaded        (loaded),
     .count         (count)
 );

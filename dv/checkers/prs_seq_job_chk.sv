@@ -1,30 +1,34 @@
 // Bound checker of one job slot.
-module prs_seq_job_chk (
-    input wire       clk,
-    input wire       rst_n,
-    input wire       flush,
-    input wire       alloc,
-    input wire       load,
-    input wire       release_slot,
-    input wire       wf_sent,
-    input wire       act_sent,
-    input wire       tiled,
-    input wire       commit,
-    input wire       act_st_valid,
-    input wire       dec_st_valid,
-    input wire       dq_st_valid,
-    input wire       busy,
-    input wire       loaded,
-    input wire       runnable,
-    input wire       wf_done,
-    input wire       act_done,
-    input wire       act_back,
-    input wire [8:0] blocks,
-    input wire [8:0] dec_blocks,
-    input wire [8:0] committed,
-    input wire [8:0] written,
-    input wire       can_commit,
-    input wire       finished
+module prs_seq_job_chk #(
+    parameter integer JI_W = 309
+) (
+    input wire            clk,
+    input wire            rst_n,
+    input wire            flush,
+    input wire            alloc,
+    input wire            capture,
+    input wire            load,
+    input wire            release_slot,
+    input wire            wf_sent,
+    input wire            act_sent,
+    input wire            tiled,
+    input wire            commit,
+    input wire            act_st_valid,
+    input wire            dec_st_valid,
+    input wire            dq_st_valid,
+    input wire            busy,
+    input wire            loaded,
+    input wire            runnable,
+    input wire            wf_done,
+    input wire            act_done,
+    input wire            act_back,
+    input wire [     8:0] blocks,
+    input wire [     8:0] dec_blocks,
+    input wire [     8:0] committed,
+    input wire [     8:0] written,
+    input wire            can_commit,
+    input wire            finished,
+    input wire [JI_W-1:0] info
 );
 
   // LIFETIME
@@ -37,6 +41,16 @@ module prs_seq_job_chk (
 
   a_release_finished :
   assert property (@(posedge clk) disable iff (!rst_n) release_slot |-> finished);
+
+  // JOB RECORD
+  // Units read a job's fields from the record for as long as the job runs, so
+  // the record is written only into a slot taken and not yet loaded, and it
+  // holds while the slot is loaded.
+  a_capture_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) capture |-> (busy && !loaded));
+
+  a_record_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) loaded |=> (!loaded || $stable(info)));
 
   // COMMANDS
   a_wf_once :
@@ -69,11 +83,14 @@ module prs_seq_job_chk (
 
 endmodule
 
-bind prs_seq_job prs_seq_job_chk u_prs_seq_job_chk (
+bind prs_seq_job prs_seq_job_chk #(
+    .JI_W(JI_W)
+) u_prs_seq_job_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .flush       (flush),
     .alloc       (alloc),
+    .capture     (capture),
     .load        (load),
     .release_slot(release_slot),
     .wf_sent     (wf_sent),
@@ -94,5 +111,6 @@ bind prs_seq_job prs_seq_job_chk u_prs_seq_job_chk (
     .committed   (committed),
     .written     (written),
     .can_commit  (can_commit),
-    .finished    (finished)
+    .finished    (finished),
+    .info        (info)
 );

@@ -116,7 +116,7 @@ module prs_act_fetch (
   wire [PRS_JI_W-1:0] record = prs_seq_act_slot ? prs_seq_job_info[2*PRS_JI_W-1:PRS_JI_W]
                                                 : prs_seq_job_info[PRS_JI_W-1:0];
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [2*ADDR_W-1:0] slot_base_r;  // fields of both records, a cycle late
+  reg [2*ADDR_W-1:0] slot_base_r;  // fields of both slots, kept from their commands
   reg [2*32-1:0] slot_stride_r;
   reg [2*5-1:0] slot_k_low_r;
 
@@ -337,23 +337,21 @@ module prs_act_fetch (
   end
 
   // TAG ADDRESS
-  // The record of a job holds from its command until its completion, which
-  // comes after its last beat, so the pop side can read the base, stride and
-  // K of the head tag's slot. It reads them from a copy taken a cycle late,
-  // which keeps the record inputs off the path into the intake. Beats after
-  // an error are dropped and the flush restarts the tracking.
+  // The pop side takes the base, stride and K of the head tag's slot from
+  // copies loaded when the slot's command is accepted, so it does not read
+  // the job record after that. A slot is accepted again only once the tags
+  // of its previous job have left, which the bound checker asserts. Beats
+  // after an error are dropped and the flush restarts the tracking.
   reg head_fresh;  // head tag starts a job
   reg [ADDR_W-1:0] head_token_addr;
   reg [ADDR_W-1:0] head_addr;
 
   always @(posedge clk) begin
-    slot_base_r <= {
-      prs_seq_job_info[PRS_JI_W+PRS_JI_X_ADDR+:ADDR_W], prs_seq_job_info[PRS_JI_X_ADDR+:ADDR_W]
-    };
-    slot_stride_r <= {
-      prs_seq_job_info[PRS_JI_W+PRS_JI_X_STRIDE+:32], prs_seq_job_info[PRS_JI_X_STRIDE+:32]
-    };
-    slot_k_low_r <= {prs_seq_job_info[PRS_JI_W+PRS_JI_K+:5], prs_seq_job_info[PRS_JI_K+:5]};
+    if (prs_act_accept) begin
+      slot_base_r[prs_seq_act_slot*ADDR_W+:ADDR_W] <= record[PRS_JI_X_ADDR+:ADDR_W];
+      slot_stride_r[prs_seq_act_slot*32+:32]       <= record[PRS_JI_X_STRIDE+:32];
+      slot_k_low_r[prs_seq_act_slot*5+:5]          <= record[PRS_JI_K+:5];
+    end
   end
 
   wire [ADDR_W-1:0] head_x_addr = slot_base_r[prs_act_tag_slot*ADDR_W+:ADDR_W];

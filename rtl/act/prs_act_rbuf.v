@@ -64,8 +64,7 @@ module prs_act_rbuf (
 
   // READ POSITION
   // Group g of a token is quarter g mod 4 of beat g / 4. The low half of a
-  // beat (groups 0 and 1) is kept in bank 0 and the high half in bank 1, and
-  // a bank's read data holds until its next read.
+  // beat (groups 0 and 1) is kept in bank 0 and the high half in bank 1.
   reg [ADDR_W-1:0] wr_ptr;
   reg [ADDR_W-1:0] head;  // beat of the current group
   reg [GROUP_W-1:0] group;
@@ -97,12 +96,16 @@ module prs_act_rbuf (
   wire read_bank = want_current ? bank : next_bank;
   wire [ADDR_W-1:0] read_addr = want_current ? head : next_addr;
 
-  wire [2*HALF_W-1:0] bank_rdata;
+  // BANKS
+  wire [2*HALF_W-1:0] bank_half;
+  reg [1:0] fresh;  // bank read in the cycle before
 
   genvar index;
   generate
     for (index = 0; index < 2; index = index + 1) begin : g_bank
       wire bank_read = read && (read_bank == index);
+      wire [HALF_W-1:0] rdata;
+      wire [HALF_W-1:0] kept;
 
       prs_ram_sp #(
           .DEPTH (DEPTH),
@@ -114,13 +117,26 @@ module prs_act_rbuf (
           .we   (push_valid),
           .addr (push_valid ? wr_ptr : read_addr),
           .wdata(push_data[index*HALF_W+:HALF_W]),
-          .rdata(bank_rdata[index*HALF_W+:HALF_W])
+          .rdata(rdata)
       );
+
+      // The RAM output is valid only in the cycle after a read, so the half
+      // is kept in flops for the group that is used on a later cycle.
+      prs_gated_reg #(
+          .WIDTH(HALF_W)
+      ) u_keep (
+          .clk (clk),
+          .load(fresh[index]),
+          .d   (rdata),
+          .q   (kept)
+      );
+
+      assign bank_half[index*HALF_W+:HALF_W] = fresh[index] ? rdata : kept;
     end
   endgenerate
 
   // GROUP OUT
-  wire [HALF_W-1:0] half_data = bank_rdata[bank*HALF_W+:HALF_W];
+  wire [HALF_W-1:0] half_data = bank_half[bank*HALF_W+:HALF_W];
 
   assign group_valid = issue;
   assign group_data  = half_data[group[0]*128+:128];
@@ -145,6 +161,7 @@ module prs_act_rbuf (
       group  <= {GROUP_W{1'b0}};
       token  <= {TOKEN_W{1'b0}};
       loaded <= 2'b00;
+      fresh  <= 2'b00;
     end else if (clear) begin
       wr_ptr <= {ADDR_W{1'b0}};
       head   <= {ADDR_W{1'b0}};
@@ -152,7 +169,9 @@ module prs_act_rbuf (
       group  <= {GROUP_W{1'b0}};
       token  <= {TOKEN_W{1'b0}};
       loaded <= 2'b00;
+      fresh  <= 2'b00;
     end else begin
+      fresh <= {read && (read_bank == 1'b1), read && (read_bank == 1'b0)};
       if (push_valid) begin
         wr_ptr <= wr_ptr + 1'b1;
       end

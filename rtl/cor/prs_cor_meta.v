@@ -49,8 +49,8 @@ module prs_cor_meta (
   wire [RES_AW-1:0] res_rd_addr = {rd_half, rd_beat};
 
   // TAGS
-  // A RAM keeps its last read word on its output, so a read is skipped when
-  // the tag shows the word is already there. Writes take the skipped cycles.
+  // Every read word is kept in flops, so a read is skipped when the tag shows
+  // the word is already there. Writes take the skipped cycles.
   reg [OFS_AW-1:0] bank0_tag;
   reg [OFS_AW-1:0] bank1_tag;
   reg [RES_AW-1:0] res_tag;
@@ -155,6 +155,44 @@ module prs_cor_meta (
       .rdata(res_rdata)
   );
 
+  // KEPT WORDS
+  // The RAM output is valid only in the cycle after a read. The word is used
+  // from the RAM in that cycle and from its copy on every later one.
+  reg bank0_fresh;
+  reg bank1_fresh;
+  reg res_fresh;
+  reg [WORD_W-1:0] bank0_kept;
+  reg [WORD_W-1:0] bank1_kept;
+  reg [7*ROW_W-1:0] res_kept;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank0_fresh <= 1'b0;
+      bank1_fresh <= 1'b0;
+      res_fresh   <= 1'b0;
+    end else begin
+      bank0_fresh <= bank0_rd;
+      bank1_fresh <= bank1_rd;
+      res_fresh   <= res_rd;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (bank0_fresh) begin
+      bank0_kept <= bank0_rdata;
+    end
+    if (bank1_fresh) begin
+      bank1_kept <= bank1_rdata;
+    end
+    if (res_fresh) begin
+      res_kept <= res_rdata[7*ROW_W-1:0];
+    end
+  end
+
+  wire [WORD_W-1:0] bank0_word = bank0_fresh ? bank0_rdata : bank0_kept;
+  wire [WORD_W-1:0] bank1_word = bank1_fresh ? bank1_rdata : bank1_kept;
+  wire [7*ROW_W-1:0] res_word = res_fresh ? res_rdata[7*ROW_W-1:0] : res_kept;
+
   // SELECT
   reg first_odd_s1;
   reg [4:0] byte_s1;
@@ -168,8 +206,7 @@ module prs_cor_meta (
     end
   end
 
-  wire [2*WORD_W-1:0] window = first_odd_s1 ? {bank0_rdata, bank1_rdata}
-                                            : {bank1_rdata, bank0_rdata};
+  wire [2*WORD_W-1:0] window = first_odd_s1 ? {bank0_word, bank1_word} : {bank1_word, bank0_word};
   assign rd_offsets_s1 = window[{1'b0, byte_s1, 3'b000}+:24];
 
   // Slot 7 never occurs, because a beat holds seven rows.
@@ -177,13 +214,13 @@ module prs_cor_meta (
 
   always @(*) begin
     case (slot_s1)
-      3'd0: row = res_rdata[0*ROW_W+:ROW_W];
-      3'd1: row = res_rdata[1*ROW_W+:ROW_W];
-      3'd2: row = res_rdata[2*ROW_W+:ROW_W];
-      3'd3: row = res_rdata[3*ROW_W+:ROW_W];
-      3'd4: row = res_rdata[4*ROW_W+:ROW_W];
-      3'd5: row = res_rdata[5*ROW_W+:ROW_W];
-      default: row = res_rdata[6*ROW_W+:ROW_W];
+      3'd0: row = res_word[0*ROW_W+:ROW_W];
+      3'd1: row = res_word[1*ROW_W+:ROW_W];
+      3'd2: row = res_word[2*ROW_W+:ROW_W];
+      3'd3: row = res_word[3*ROW_W+:ROW_W];
+      3'd4: row = res_word[4*ROW_W+:ROW_W];
+      3'd5: row = res_word[5*ROW_W+:ROW_W];
+      default: row = res_word[6*ROW_W+:ROW_W];
     endcase
   end
 

@@ -6,7 +6,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly
 
 from cor_model import (ACC_W, JI_W, SCALE_GROUP, SCALE_ROW, SCALE_TENSOR, Job, ceil_div,
                        e4m3)
@@ -139,9 +139,8 @@ class Bench:
         for _ in range(5):
             await FallingEdge(dut.clk)
             self.check_quiet()
-        await RisingEdge(dut.clk)
         dut.rst_n.value = 1
-        await FallingEdge(dut.clk)
+        await ReadOnly()
         assert int(dut.prs_cor_tc_ready.value) == 0, "command ready in the first cycle after reset"
 
     def check_quiet(self):
@@ -256,10 +255,11 @@ class Bench:
         return (not self.expected and not self.tables and not self.sending and not self.commands
                 and not self.source and self.array_left is None and not self.table_done)
 
+    # Inputs chosen in one step are driven at the next falling edge, half a
+    # cycle ahead of the rising edge that samples them.
     async def cycle_once(self):
-        await RisingEdge(self.dut.clk)
-        self.apply()
         await FallingEdge(self.dut.clk)
+        self.apply()
         self.step()
 
     async def run(self, limit=TIMEOUT_CYCLES):
@@ -276,16 +276,15 @@ class Bench:
 
     async def flush(self):
         dut = self.dut
-        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
         self.apply()
         dut.prs_seq_flush.value = 1
         for name in ("prs_seq_tc_cor_valid", "prs_dec_of_valid", "prs_dec_rs_valid",
                      "prs_tbl_qs_valid", "prs_lut_cv_ready"):
             getattr(dut, name).value = 0
-        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
         dut.prs_seq_flush.value = 0
         self.reset_streams()
-        await FallingEdge(dut.clk)
         assert int(dut.prs_cor_cv_valid.value) == 0, "entry after the flush"
         assert int(dut.prs_cor_of_ready.value) == 0, "offset ready after the flush"
         assert int(dut.prs_cor_rs_ready.value) == 0, "residual ready after the flush"

@@ -339,8 +339,8 @@ async def start(dut, seed, **kwargs):
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     for _ in range(5):
         await RisingEdge(dut.clk)
-    dut.rst_n.value = 1
     await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
     return bench
 
 
