@@ -236,5 +236,18 @@ pnr:
 	  UNIT=$$unit LANES=24 BUILD_R=$$([ $$unit = cor ] && echo 1 || echo 0) syn/pnr.sh || status=1; \
 	done; exit $$status
 
+# GATE-LEVEL TESTS, OUTSIDE CI
+# The 24-lane build D netlist runs in Icarus (dv/gate). It is synthesized
+# again first when it is missing or older than the RTL it is made from.
+GATE_NETLIST := build/synth_l24_r0/results/asap7/prs_top_l24_r0/base/1_2_yosys.v
+GATE_LISTS   := $(foreach unit,common seq wf dec act tbl lut dq cor top,rtl/$(unit)/files.f)
+GATE_RTL     := $(GATE_LISTS) $(shell cat $(GATE_LISTS)) $(wildcard rtl/include/*) syn/config.mk
+.PHONY: gate
+gate: $(GATE_NETLIST)
+	$(MAKE) --no-print-directory -C dv/gate NETLIST=$(CURDIR)/$(GATE_NETLIST)
+
+$(GATE_NETLIST): $(GATE_RTL)
+	$(MAKE) --no-print-directory synth LANES=24 BUILD_R=0
+
 clean:
 	rm -rf build dv/tb/sim_build dv/unit/*/sim_build
