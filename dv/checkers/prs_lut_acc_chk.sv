@@ -8,6 +8,12 @@ module prs_lut_acc_chk #(
     input wire               rst_n,
     input wire               read_now,
     input wire               ram_we,
+    input wire               read_s6,
+    input wire               valid_s7,
+    input wire               direct_s7,
+    input wire               start_s7,
+    input wire               new_a_s7,
+    input wire               straddle_s7,
     input wire               prs_lut_sp_valid,
     input wire [        2:0] prs_lut_sp_mask,
     input wire [3*ACC_W-1:0] prs_lut_sp_value,
@@ -22,6 +28,23 @@ module prs_lut_acc_chk #(
   // ACCUMULATOR PORT
   a_port_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) !(read_now && ram_we));
+
+  // The RAM's read data is defined only in the cycle after the read, so a
+  // lane row that adds to a stored word must have read it itself, two
+  // cycles before the add.
+  reg read_s7;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_s7 <= 1'b0;
+    end else begin
+      read_s7 <= read_s6;
+    end
+  end
+
+  a_stored_word_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (valid_s7 && !direct_s7 && !start_s7 && (new_a_s7 || straddle_s7)) |-> read_s7);
 
   // SPANS
   a_empty_only_at_end :
@@ -64,6 +87,12 @@ bind prs_lut_acc prs_lut_acc_chk #(
     .rst_n           (rst_n),
     .read_now        (read_now),
     .ram_we          (ram_we),
+    .read_s6         (read_s6),
+    .valid_s7        (valid_s7),
+    .direct_s7       (direct_s7),
+    .start_s7        (start_s7),
+    .new_a_s7        (new_a_s7),
+    .straddle_s7     (straddle_s7),
     .prs_lut_sp_valid(prs_lut_sp_valid),
     .prs_lut_sp_mask (prs_lut_sp_mask),
     .prs_lut_sp_value(prs_lut_sp_value),

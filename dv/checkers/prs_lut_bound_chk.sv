@@ -6,34 +6,34 @@ module prs_lut_bound_chk #(
     parameter integer CORRECT = 0,
     parameter integer VAL_W   = 10,
     parameter integer THIRD_W = 15,
-    parameter integer PART_W  = 17
+    parameter integer PART_W  = 17,
+    parameter integer INDEX_W = 6
 ) (
-    input wire                   clk,
-    input wire                   rst_n,
-    input wire [    LANES*3-1:0] prs_lut_low_s3,
-    input wire [    LANES*3-1:0] prs_lut_high_s3,
-    input wire [LANES*VAL_W-1:0] prs_lut_lookup_s4,
-    input wire                   prs_lut_valid_s5,
-    input wire [  3*THIRD_W-1:0] prs_lut_sum_s5,
-    input wire [  3*THIRD_W-1:0] prs_lut_carry_s5,
-    input wire [  3*THIRD_W-1:0] prs_lut_third_s6,
-    input wire                   valid_s7,
-    input wire                   packed_s6,
-    input wire                   group_s6,
-    input wire [     PART_W-1:0] part_0_s7,
-    input wire [     PART_W-1:0] part_1_s7,
-    input wire [     PART_W-1:0] part_2_s7,
-    input wire                   direct_s7,
-    input wire [    8*ACC_W-1:0] current_word,
-    input wire                   ram_we,
-    input wire [    8*ACC_W-1:0] ram_wdata,
-    input wire                   prs_lut_sp_valid,
-    input wire [            2:0] prs_lut_sp_mask,
-    input wire [    3*ACC_W-1:0] prs_lut_sp_value,
-    input wire                   group_s8
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire [LANES*INDEX_W-1:0] prs_lut_index_s3,
+    input wire [  LANES*VAL_W-1:0] prs_lut_lookup_s4,
+    input wire                     prs_lut_valid_s5,
+    input wire [    3*THIRD_W-1:0] prs_lut_sum_s5,
+    input wire [    3*THIRD_W-1:0] prs_lut_carry_s5,
+    input wire [    3*THIRD_W-1:0] prs_lut_third_s6,
+    input wire                     valid_s7,
+    input wire                     packed_s6,
+    input wire                     group_s6,
+    input wire [       PART_W-1:0] part_0_s7,
+    input wire [       PART_W-1:0] part_1_s7,
+    input wire [       PART_W-1:0] part_2_s7,
+    input wire                     direct_s7,
+    input wire [      8*ACC_W-1:0] current_word,
+    input wire                     ram_we,
+    input wire [      8*ACC_W-1:0] ram_wdata,
+    input wire                     prs_lut_sp_valid,
+    input wire [              2:0] prs_lut_sp_mask,
+    input wire [      3*ACC_W-1:0] prs_lut_sp_value,
+    input wire                     group_s8
 );
 
-  localparam longint INDEX_MAX = 4;  // magnitude of a trit pair
+  localparam longint INDEX_MAX = 40;  // entries of a table
   localparam longint ENTRY_MAX = 4 * 127;
   localparam integer THIRD_LANES = LANES / 3;
   localparam integer PART_LANES = (LANES < 32) ? LANES : 32;  // lanes of one third in a pass
@@ -58,9 +58,9 @@ module prs_lut_bound_chk #(
     return 1'b1;
   endfunction
 
-  function automatic bit indices_fit(input logic [LANES*3-1:0] indices);
+  function automatic bit indices_fit(input logic [LANES*INDEX_W-1:0] indices);
     for (int lane = 0; lane < LANES; lane++) begin
-      if (longint'(indices[lane*3+:3]) > INDEX_MAX) return 1'b0;
+      if (longint'(indices[lane*INDEX_W+:INDEX_W]) > INDEX_MAX) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -73,12 +73,9 @@ module prs_lut_bound_chk #(
   endfunction
 
   // LOOKUPS
-  // Every group code decodes to two pair entries, whatever the lane row holds.
-  a_low_index_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) indices_fit(prs_lut_low_s3));
-
-  a_high_index_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) indices_fit(prs_lut_high_s3));
+  // Every group code decodes to a stored entry or zero, whatever the lane row holds.
+  a_index_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) indices_fit(prs_lut_index_s3));
 
   a_lookup_bound :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) prs_lut_valid_s5 |-> $past(
@@ -203,12 +200,12 @@ bind prs_lut prs_lut_bound_chk #(
     .CORRECT(CORRECT),
     .VAL_W  (PRS_TBL_VAL_W),
     .THIRD_W(PRS_THIRD_SUM_W),
-    .PART_W ((CORRECT != 0) ? ACC_W : PRS_THIRD_SUM_W + 2)
+    .PART_W ((CORRECT != 0) ? ACC_W : PRS_THIRD_SUM_W + 2),
+    .INDEX_W(INDEX_W)
 ) u_prs_lut_bound_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .prs_lut_low_s3(prs_lut_low_s3),
-    .prs_lut_high_s3(prs_lut_high_s3),
+    .prs_lut_index_s3(prs_lut_index_s3),
     .prs_lut_lookup_s4(prs_lut_lookup_s4),
     .prs_lut_valid_s5(prs_lut_valid_s5),
     .prs_lut_sum_s5({

@@ -1,26 +1,30 @@
-// Bound checker of the table load: pair entries, spare and read copies of the lookup tables.
+// Bound checker of the table load: table writes, spare and read copies, and every lane's lookup.
 module prs_lut_tables_chk #(
-    parameter integer LANES  = 96,
-    parameter integer VAL_W  = 10,
-    parameter integer DATA_W = 400,
-    parameter integer KEEP_W = 80
+    parameter integer LANES   = 96,
+    parameter integer VAL_W   = 10,
+    parameter integer DATA_W  = 400,
+    parameter integer GROUP_W = 8
 ) (
-    input wire clk,
-    input wire rst_n,
-    input wire prs_tbl_tw_valid,
-    input wire [DATA_W-1:0] prs_tbl_tw_data,
-    input wire prs_tbl_tdone,
-    input wire prs_lut_load,
-    input wire spare_full,
-    input wire read_free,
-    input wire last_read,
-    input wire lookup_valid
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire                     prs_tbl_tw_valid,
+    input wire [       DATA_W-1:0] prs_tbl_tw_data,
+    input wire                     prs_tbl_tdone,
+    input wire                     prs_lut_load,
+    input wire                     spare_full,
+    input wire                     read_free,
+    input wire                     last_read,
+    input wire                     lookup_valid,
+    input wire                     result_valid,
+    input wire [LANES*GROUP_W-1:0] prs_lut_used_s2,
+    input wire [  LANES*VAL_W-1:0] prs_lut_lookup_s4
 );
 
-  // PAIR ENTRIES
-  // The array keeps entries 1 to 4 and 9, 18, 27 and 36 and forms every
-  // lookup as a sum of one of each. A written table must therefore have
-  // every other entry equal to that sum, modulo the entry width.
+  // TABLE WRITES
+  // Entry i is the sum of t_j * q_j over the trits of pattern 40 + i, so
+  // every entry is the sum of its low pair's entry (1 to 4, mirrored) and its
+  // high pair's entry (9, 18, 27 or 36), modulo the entry width. This checks
+  // the builder's writes against the table layout of the interface.
   function automatic logic [VAL_W-1:0] entry_of(input logic [DATA_W-1:0] data, input int index);
     return data[(index-1)*VAL_W+:VAL_W];
   endfunction
@@ -63,6 +67,25 @@ module prs_lut_tables_chk #(
   a_lookup_of_loaded :
   assert property (@(posedge clk) disable iff (!rst_n) lookup_valid |-> !read_free);
 
+  // LOOKUP
+  // The expected lookup follows the interface's rule on v = sum of
+  // (t_j + 1) * 3^j rather than the lane's signed offset: entry v - 40 above
+  // 40, minus entry 40 - v below it, zero at 40.
+  function automatic logic [VAL_W-1:0] lookup_of(input logic [GROUP_W-1:0] group,
+                                                 input logic [DATA_W-1:0] table_data);
+    int v, weight;
+    v = 0;
+    weight = 1;
+    for (int trit = 0; trit < 4; trit++) begin
+      if (!group[2*trit]) v = v + weight;
+      else if (!group[2*trit+1]) v = v + 2 * weight;
+      weight = weight * 3;
+    end
+    if (v > 40) return entry_of(table_data, v - 40);
+    if (v < 40) return -entry_of(table_data, 40 - v);
+    return '0;
+  endfunction
+
   // COPY
   // The read copy takes the spare copy as it was before the edge, also when
   // a table write lands in the spare copy at the same edge. Every lane is
@@ -72,18 +95,27 @@ module prs_lut_tables_chk #(
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      wire [KEEP_W-1:0] spare = u_tables.g_lane[lane].spare_q;
-      wire [KEEP_W-1:0] read = u_tables.g_lane[lane].read_q;
-      reg               loaded;
-      reg  [KEEP_W-1:0] spare_before;
+      wire [ DATA_W-1:0] spare = u_tables.g_lane[lane].spare_q;
+      wire [ DATA_W-1:0] read = u_tables.g_lane[lane].read_q;
+      wire [GROUP_W-1:0] group_s2 = prs_lut_used_s2[lane*GROUP_W+:GROUP_W];
+      wire [  VAL_W-1:0] lookup_s4 = prs_lut_lookup_s4[lane*VAL_W+:VAL_W];
+      reg                loaded;
+      reg  [ DATA_W-1:0] spare_before;
+      reg  [GROUP_W-1:0] group_s3;
+      reg  [  VAL_W-1:0] expected_s4;
 
       always @(posedge clk) begin
         loaded       <= prs_lut_load;
         spare_before <= spare;
+        group_s3     <= group_s2;
+        expected_s4  <= lookup_of(group_s3, read);
       end
 
       a_lane_copied :
       assert property (@(posedge clk) disable iff (!rst_n) loaded |-> (read == spare_before));
+
+      a_lane_lookup :
+      assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> (lookup_s4 == expected_s4));
     end
   endgenerate
 
@@ -99,19 +131,22 @@ module prs_lut_tables_chk #(
 endmodule
 
 bind prs_lut prs_lut_tables_chk #(
-    .LANES (LANES),
-    .VAL_W (PRS_TBL_VAL_W),
-    .DATA_W(PRS_TBL_DATA_W),
-    .KEEP_W(8 * PRS_TBL_VAL_W)
+    .LANES  (LANES),
+    .VAL_W  (PRS_TBL_VAL_W),
+    .DATA_W (PRS_TBL_DATA_W),
+    .GROUP_W(PRS_GROUP_W)
 ) u_prs_lut_tables_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .prs_tbl_tw_valid(prs_tbl_tw_valid),
-    .prs_tbl_tw_data (prs_tbl_tw_data),
-    .prs_tbl_tdone   (prs_tbl_tdone),
-    .prs_lut_load    (prs_lut_load),
-    .spare_full      (u_ctrl.spare_full),
-    .read_free       (u_ctrl.read_free),
-    .last_read       (u_ctrl.last_read),
-    .lookup_valid    (u_ctrl.valid_q[3])
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .prs_tbl_tw_valid (prs_tbl_tw_valid),
+    .prs_tbl_tw_data  (prs_tbl_tw_data),
+    .prs_tbl_tdone    (prs_tbl_tdone),
+    .prs_lut_load     (prs_lut_load),
+    .spare_full       (u_ctrl.spare_full),
+    .read_free        (u_ctrl.read_free),
+    .last_read        (u_ctrl.last_read),
+    .lookup_valid     (u_ctrl.valid_q[3]),
+    .result_valid     (u_ctrl.valid_q[4]),
+    .prs_lut_used_s2  (prs_lut_used_s2),
+    .prs_lut_lookup_s4(prs_lut_lookup_s4)
 );

@@ -240,21 +240,20 @@ module prs_lut #(
   );
 
   // GROUP DECODE
-  wire [LANES*3-1:0] prs_lut_low_s3;
-  wire [  LANES-1:0] prs_lut_low_neg_s3;
-  wire [LANES*3-1:0] prs_lut_high_s3;
-  wire [  LANES-1:0] prs_lut_high_neg_s3;
+  localparam integer INDEX_W = 6;
+  wire [LANES*INDEX_W-1:0] prs_lut_index_s3;
+  wire [        LANES-1:0] prs_lut_neg_s3;
 
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      prs_lut_lane u_lane (
-          .clk                (clk),
-          .prs_lut_group_s2   (prs_lut_used_s2[lane*PRS_GROUP_W+:PRS_GROUP_W]),
-          .prs_lut_low_s3     (prs_lut_low_s3[lane*3+:3]),
-          .prs_lut_low_neg_s3 (prs_lut_low_neg_s3[lane]),
-          .prs_lut_high_s3    (prs_lut_high_s3[lane*3+:3]),
-          .prs_lut_high_neg_s3(prs_lut_high_neg_s3[lane])
+      prs_lut_lane #(
+          .INDEX_W(INDEX_W)
+      ) u_lane (
+          .clk             (clk),
+          .prs_lut_group_s2(prs_lut_used_s2[lane*PRS_GROUP_W+:PRS_GROUP_W]),
+          .prs_lut_index_s3(prs_lut_index_s3[lane*INDEX_W+:INDEX_W]),
+          .prs_lut_neg_s3  (prs_lut_neg_s3[lane])
       );
     end
   endgenerate
@@ -273,19 +272,18 @@ module prs_lut #(
       .REPLICATE((QUARTERS == 1) ? 1 : 0),
       .LANE_W   (LANE_W),
       .VAL_W    (PRS_TBL_VAL_W),
-      .DATA_W   (PRS_TBL_DATA_W)
+      .DATA_W   (PRS_TBL_DATA_W),
+      .INDEX_W  (INDEX_W)
   ) u_tables (
-      .clk                (clk),
-      .prs_tbl_tw_valid   (prs_tbl_tw_valid),
-      .prs_tbl_tw_lane    (prs_tbl_tw_lane),
-      .prs_tbl_tw_rep     (prs_tbl_tw_rep),
-      .prs_tbl_tw_data    (prs_tbl_tw_data),
-      .prs_lut_load       (prs_lut_load),
-      .prs_lut_low_s3     (prs_lut_low_s3),
-      .prs_lut_low_neg_s3 (prs_lut_low_neg_s3),
-      .prs_lut_high_s3    (prs_lut_high_s3),
-      .prs_lut_high_neg_s3(prs_lut_high_neg_s3),
-      .prs_lut_lookup_s4  (prs_lut_lookup_s4)
+      .clk              (clk),
+      .prs_tbl_tw_valid (prs_tbl_tw_valid),
+      .prs_tbl_tw_lane  (prs_tbl_tw_lane),
+      .prs_tbl_tw_rep   (prs_tbl_tw_rep),
+      .prs_tbl_tw_data  (prs_tbl_tw_data),
+      .prs_lut_load     (prs_lut_load),
+      .prs_lut_index_s3 (prs_lut_index_s3),
+      .prs_lut_neg_s3   (prs_lut_neg_s3),
+      .prs_lut_lookup_s4(prs_lut_lookup_s4)
   );
 
   // ADDER TREES

@@ -6,12 +6,13 @@ from collections import deque
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 from lut_model import ACC_W, BUILD_R, SCALE_GROUP, SCALE_ROW, SCALE_TENSOR, Job
 
 CREDITS = 16
 TIMEOUT_CYCLES = 60000
+PERIOD_NS = 10
 
 
 def to_signed(value, bits):
@@ -26,6 +27,9 @@ class Bench:
                  table_delay=0, reuse_tables=False, cv_stall=0.0, cv_hold=0, cv_start=0):
         self.dut = dut
         self.rng = random.Random(seed)
+        # A separate generator places the input changes in the cycle, so the
+        # stimulus itself is the same for a given seed.
+        self.drive_rng = random.Random(seed + 1)
         self.lr_stall = lr_stall
         self.tc_stall = tc_stall
         self.tw_gap = tw_gap
@@ -96,16 +100,13 @@ class Bench:
         self.pending = {}
 
     def step(self):
-        """Sample outputs at a falling edge and choose the inputs of the next cycle.
+        """Sample outputs just before a rising edge and choose the inputs of the next cycle.
 
-        The inputs are applied just after the next rising edge, as a flop
-        would drive them, so the table write enable meets the clock gate latch
-        the way the table builder's own registers do.
+        The outputs seen here are the ones the inputs already applied in this
+        cycle meet at the coming edge.
         """
         dut = self.dut
         rng = self.rng
-
-        # A ready seen here is the one the next input meets, one edge later.
 
         # tile commands
         if self.tc_valid and int(dut.prs_lut_tc_ready.value):
@@ -221,9 +222,33 @@ class Bench:
                 and not self.cv_entries)
 
     async def cycle_once(self):
-        await RisingEdge(self.dut.clk)
-        self.apply()
-        await FallingEdge(self.dut.clk)
+        """One clock cycle, with the inputs changed at a random point in it.
+
+        The inputs change just after the rising edge, as a flop drives them,
+        at the falling edge, or later while the clock is low, as at the end of
+        a long combinational path. The clock gates' latches must pass each of
+        these to the next rising edge. Outputs are sampled 1 ns before it.
+        """
+        clk = self.dut.clk
+        await RisingEdge(clk)
+        place = self.drive_rng.randrange(3)
+        if place == 0:
+            await Timer(1, unit="ns")
+            self.apply()
+            await FallingEdge(clk)
+            settle = PERIOD_NS // 2 - 1
+        elif place == 1:
+            await FallingEdge(clk)
+            self.apply()
+            settle = PERIOD_NS // 2 - 1
+        else:
+            await FallingEdge(clk)
+            delay = self.drive_rng.randint(1, PERIOD_NS // 2 - 2)
+            await Timer(delay, unit="ns")
+            self.apply()
+            settle = PERIOD_NS // 2 - 1 - delay
+        await Timer(settle, unit="ns")
+        await ReadOnly()
         self.step()
 
     async def run(self, limit=TIMEOUT_CYCLES):
@@ -244,7 +269,7 @@ class Bench:
 
 
 async def start(dut, seed=1, **kwargs):
-    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk, PERIOD_NS, unit="ns").start())
     bench = Bench(dut, seed, **kwargs)
     await bench.reset()
     return bench
@@ -375,17 +400,20 @@ async def flush_mid_job(dut):
     for _ in range(400):
         await bench.cycle_once()
     assert bench.received > 0, "no bundle before the flush"
-    await RisingEdge(dut.clk)
+    # The flush is driven while the clock is low.
+    await FallingEdge(dut.clk)
     dut.prs_seq_flush.value = 1
     for name in ("prs_seq_tc_lut_valid", "prs_dec_lr_valid", "prs_tbl_tw_valid", "prs_tbl_tdone",
                  "prs_dq_credit", "prs_cor_cv_valid"):
         getattr(dut, name).value = 0
-    await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
     dut.prs_seq_flush.value = 0
     bench.reset_streams()
     bench.pass_count = 0
     for index in range(3):
-        await FallingEdge(dut.clk)
+        if index:
+            await FallingEdge(dut.clk)
+        await ReadOnly()
         assert int(dut.prs_lut_sp_valid.value) == 0
         assert int(dut.prs_lut_tc_ready.value) == (index > 0), "ready after the flush"
     bench.load(Job(rng, 5, 2048, 3, SCALE_ROW))
