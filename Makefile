@@ -125,6 +125,10 @@ R96_TESTS := $(shell sed -n 's/^async def \(test_[a-z0-9_]*\)(dut).*/\1/p' dv/tb
   test_gemv_two_bit_2048 test_k_range test_three_of_four test_scale_per_group test_batch \
   test_error_illegal_code test_reset_mid_job test_registers
 
+# Build R at 24 lanes in CI: the main path, residuals in the padded tail, one
+# error and one reset
+R24_TESTS := test_r_packings test_r_tail_index test_r_error_index test_r_reset_mid_job
+
 TOP_MODELS := model-r0-l96 model-r0-l24 model-r1-l96 model-r1-l24
 .PHONY: test-models $(TOP_MODELS)
 test-models: $(TOP_MODELS)
@@ -146,13 +150,14 @@ endef
 $(eval $(call top_suite,top-r0-l96,0,96,))
 $(eval $(call top_suite,top-r0-l24,0,24,L24_TESTS))
 $(eval $(call top_suite,top-r1-l96,1,96,R96_TESTS))
+$(eval $(call top_suite,top-r1-l24,1,24,R24_TESTS))
 $(foreach build,0 1,$(eval $(call top_suite,top-r$(build)-l96-full,$(build),96,)))
 $(foreach build,0 1,$(eval $(call top_suite,top-r$(build)-l24-full,$(build),24,)))
 
 top-r0-l96 top-r0-l96-full: model-r0-l96
 top-r0-l24 top-r0-l24-full: model-r0-l24
 top-r1-l96 top-r1-l96-full: model-r1-l96
-top-r1-l24-full: model-r1-l24
+top-r1-l24 top-r1-l24-full: model-r1-l24
 
 # Random initial state: the reset tests again at four more seeds, each
 # changing the simulator's initial values and the test stimulus
@@ -163,7 +168,7 @@ $(foreach seed,$(SEEDS),$(eval $(call top_suite,top-r0-l96-seed$(seed),0,96,SEED
 $(foreach seed,$(SEEDS),top-r0-l96-seed$(seed)): model-r0-l96
 
 test-top: top-r0-l96 top-r1-l96 $(foreach seed,$(SEEDS),top-r0-l96-seed$(seed))
-test-top-l24: top-r0-l24
+test-top-l24: top-r0-l24 top-r1-l24
 
 # Every test on every model, outside CI
 test-top-full: top-r0-l96-full top-r1-l96-full top-r0-l24-full top-r1-l24-full

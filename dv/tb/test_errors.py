@@ -373,7 +373,7 @@ def fail_second_read(tb, beat):
 
 
 async def error_response_state(tb):
-    """Weight port figures at the first error response on an activation read."""
+    """Edge of the first error response on an activation read, with the weight port as it was then."""
     dut = tb.dut
 
     def error_beat():
@@ -381,8 +381,11 @@ async def error_response_state(tb):
                 int(dut.m_axi_d_rid.value) == 1 and int(dut.m_axi_d_rresp.value) != 0)
 
     edge = await first_cycle(dut, error_beat, 200000)
-    window = dict(tb.wport.window) if tb.wport.window is not None else None
-    return edge, window, len(tb.wport.bursts), tb.wport.outstanding()
+    return edge, len(tb.wport.bursts), tb.wport.outstanding(), tb.wport.last_beat_edge
+
+
+WEIGHT_QUIET = 400   # cycles the weight port must stand still before the fault
+QUANTIZE_SLOWER = 1.5
 
 
 @cocotb.test()
@@ -395,18 +398,22 @@ async def test_error_abort_full_buffers(dut):
     Beat 320 of a token's quantize pass answers SLVERR, and a full-scratchpad
     job must run after RESUME.
 
-    At 24 lanes the ports show both sides full. Weight beats return in order
-    here, so a weight beat that has arrived can only wait for the decoder.
-    The decoder takes at most half a beat per cycle from its input buffer,
-    so the weight beats received less half the cycles since the first were
-    still waiting, and 16 of them mean the decoder was not taking beats. A
-    weight fetch that has sent no burst for 400 cycles with none outstanding
-    and the stream unfinished shows the same. The quantize reads are sent
-    only when the beat buffer has room for them, so they must run at less
-    than two thirds of the rate of the absmax reads of the same token.
+    Every reader of the block reserves room before it sends a request, so a
+    full buffer shows at the ports as a request held back. The case counts
+    only if, at both widths, the ports show both:
+
+    - Weight side: for WEIGHT_QUIET cycles before the error response no
+      weight burst was requested and none was outstanding or returning,
+      while the job's stream was not yet wholly requested. The fetch then
+      had no room, so neither the reorder buffer nor the decoder's input
+      buffer was being drained.
+    - Activation side: the quantize reads of the token up to the fault took
+      at least QUANTIZE_SLOWER times as many cycles per beat as its absmax
+      reads. The data port answers both passes alike, so the engine held the
+      quantize reads back for room in the beat buffer.
     """
     tb = await start(dut, 124, w_spread=0, w_shuffle=False)
-    cases = ((300, 16384, pk.PACK_2BIT, st.SCALE_ROW, 4, 0), (300, 32768, pk.PACK_5TRIT, st.SCALE_GROUP_MODE, 2, 1))
+    cases = ((300, 16384, pk.PACK_2BIT, st.SCALE_ROW, 4, 2), (300, 32768, pk.PACK_5TRIT, st.SCALE_GROUP_MODE, 2, 1))
     for index, (n, k, packing, scale_mode, batch, token) in enumerate(cases):
         image = tb.factory.make(n, k, packing, scale_mode, batch=batch)
         d = image.desc
@@ -417,16 +424,14 @@ async def test_error_abort_full_buffers(dut):
         restore()
         assert not failed.blocks, f"row blocks written before the activation error: {failed.blocks}"
         assert len(reads) >= 2, f"the faulted beat was read {len(reads)} times"
-        edge, window, bursts, outstanding = watch.result()
-        assert edge is not None and window is not None, "no error response on an activation read"
+        edge, bursts, outstanding, last_beat = watch.result()
+        assert edge is not None, "no error response on an activation read"
 
         # weight side
-        w_taken = (window["cycles"] - window["first"]) / 2 if window["first"] is not None else 0
-        w_held = window["beats"] - w_taken
         requested = sum(64 * (length + 1) for _, address, length, _ in tb.wport.bursts[:bursts]
                         if d.w_addr <= address < d.w_addr + d.w_len)
-        w_quiet = edge - tb.wport.ar_edges[bursts - 1] if bursts else 0
-        w_blocked = w_quiet >= 400 and outstanding == 0 and requested < d.w_len
+        last_move = max(tb.wport.ar_edges[bursts - 1] if bursts else 0, last_beat or 0)
+        w_quiet = edge - last_move
 
         # activation side
         low = d.x_addr + token * d.x_stride
@@ -435,18 +440,16 @@ async def test_error_abort_full_buffers(dut):
         first_ar, second_ar = token_ars[0], next(e for e in token_ars if e > reads[0])
         absmax_rate = (second_ar - first_ar) / (2 * k // 64)
         quantize_rate = (edge - second_ar) / 320
-        tb.log.info("case %d: error beat at edge %d, weight beats %d in %d cycles, at least %.0f waiting, "
-                    "no weight burst for %d cycles with %d outstanding and %d of %d bytes requested; "
-                    "absmax reads %.2f cycles per beat, quantize reads %.2f up to the error", index, edge,
-                    window["beats"], window["cycles"], w_held, w_quiet, outstanding, requested, d.w_len,
-                    absmax_rate, quantize_rate)
-        if tb.config.lanes == 24:
-            assert w_held >= 16 or w_blocked, \
-                f"case {index}: at least {w_held:.0f} weight beats waiting and no burst for {w_quiet} cycles " \
-                f"with {outstanding} outstanding, so the decoder may have been taking beats"
-            assert quantize_rate >= 1.5 * absmax_rate, \
-                f"case {index}: quantize reads at {quantize_rate:.2f} cycles per beat, absmax reads at " \
-                f"{absmax_rate:.2f}, so the beat buffer did not hold them back"
+        tb.log.info("case %d: error beat at edge %d, weight port still for %d cycles with %d bursts outstanding "
+                    "and %d of %d bytes requested; absmax reads %.2f cycles per beat, quantize reads %.2f up to "
+                    "the error", index, edge, w_quiet, outstanding, requested, d.w_len, absmax_rate, quantize_rate)
+        assert requested < d.w_len, f"case {index}: the whole weight stream was requested before the fault"
+        assert outstanding == 0 and w_quiet >= WEIGHT_QUIET, \
+            f"case {index}: the weight port moved {w_quiet} cycles before the fault with {outstanding} bursts " \
+            f"outstanding, so the weight side may not have been full"
+        assert quantize_rate >= QUANTIZE_SLOWER * absmax_rate, \
+            f"case {index}: quantize reads at {quantize_rate:.2f} cycles per beat, absmax reads at " \
+            f"{absmax_rate:.2f}, so the beat buffer did not hold them back"
 
 
 # ERRORS OF A LATER JOB

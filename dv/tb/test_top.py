@@ -667,10 +667,19 @@ async def test_packing_batch_reorder(dut):
               (40, 4000, pk.PACK_3OF4, st.SCALE_ROW, 2), (100, 700, pk.PACK_2BIT, st.SCALE_GROUP_MODE, 8),
               (3, 129, pk.PACK_5TRIT, st.SCALE_TENSOR, 4), (256, 385, pk.PACK_3OF4, st.SCALE_GROUP_MODE, 1))
     images = [tb.factory.make(n, k, packing, scale_mode, batch=batch) for n, k, packing, scale_mode, batch in shapes]
+    reordered, interleaved = tb.wport.reordered, tb.wport.interleaved
     outcomes = await tb.run_jobs(images)
     expect_codes(outcomes, [0] * len(images))
     want = sum(array_entries(tb, image) for image in images)
     assert len(array.entries) == want, f"{len(array.entries)} lane rows entered the array, the jobs have {want}"
+
+    # the case needs responses that actually left request order
+    reordered = tb.wport.reordered - reordered
+    interleaved = tb.wport.interleaved - interleaved
+    tb.log.info("%d weight bursts of %d returned ahead of an older burst, %d beats interleaved",
+                reordered, len(tb.wport.bursts), interleaved)
+    assert reordered > 0, "no weight burst returned ahead of an older one"
+    assert interleaved > 0, "no weight beat was sent while another burst was part way through"
 
 
 @cocotb.test()
@@ -693,34 +702,54 @@ async def test_zero_middle_token(dut):
 
 @cocotb.test()
 async def test_group_k_32768_array_idle(dut):
-    """Per-group three-of-four job at K = 32,768 and N = 256: cycles the array waits between lane rows.
+    """Per-group three-of-four job at K = 32,768 and N = 256 against the per-tensor job of the same shape.
 
-    Every lane row of a per-group tile closes three spans, which dequantize
-    takes one at a time at 24 lanes. The idle count runs from the first lane
-    row that enters the array to the last and is reported, with no
-    requirement.
+    The per-group job's array use and weight port busy must each lie within
+    one percentage point of the per-tensor job's. Array use counts lookups
+    against LANES per job cycle, so the figure holds at either width. The
+    array's idle cycles between its first and last lane row in the per-group
+    job are reported too.
     """
     tb = await start(dut, 93, w_stall=0.0, w_spread=0, w_shuffle=False)
     array = array_monitor(tb)
-    image = tb.factory.make(256, 32768, pk.PACK_3OF4, st.SCALE_GROUP_MODE)
-    outcomes = await tb.run_jobs([image])
-    expect_codes(outcomes, [0])
-    entries = array.entries
-    want = array_entries(tb, image)
-    assert len(entries) == want, f"{len(entries)} lane rows entered the array, the model's tiles give {want}"
-    span = entries[-1] - entries[0] + 1
-    idle = span - len(entries)
-    cycles = tb.measured["cycles"]
-    lookups = sum(lane_rows(image)) / cycles
-    tb.log.info("%d lane rows over %d cycles, %d of them idle, job %d cycles, first lane row at edge %d",
-                len(entries), span, idle, cycles, entries[0])
-    print(f"REPORT group_k32768 {idle} idle array cycles of {span} ({100 * idle / span:.1f}%) at "
-          f"{tb.config.lanes} lanes, {lookups:.1f} lookups per job cycle, no requirement", flush=True)
+    figures = {}
+    for scale_mode in (st.SCALE_TENSOR, st.SCALE_GROUP_MODE):
+        before = len(array.entries)
+        image = tb.factory.make(256, 32768, pk.PACK_3OF4, scale_mode)
+        outcomes = await tb.run_jobs([image])
+        expect_codes(outcomes, [0])
+        await tb.clear_irq()
+        entries = array.entries[before:]
+        want = array_entries(tb, image)
+        assert len(entries) == want, f"{len(entries)} lane rows entered the array, the model's tiles give {want}"
+
+        m = tb.measured
+        use = 100 * sum(lane_rows(image)) / (m["cycles"] * tb.config.lanes)
+        busy = 100 * m["beats"] / m["cycles"]
+        span = entries[-1] - entries[0] + 1
+        idle = span - len(entries)
+        name = st.SCALE_NAMES[scale_mode]
+        tb.log.info("per %s: %d job cycles, %d weight beats, array use %.2f%%, port busy %.2f%%, "
+                    "%d of %d array cycles idle", name, m["cycles"], m["beats"], use, busy, idle, span)
+        figures[scale_mode] = (use, busy, idle, span)
+
+    tensor, group = figures[st.SCALE_TENSOR], figures[st.SCALE_GROUP_MODE]
+    lanes = tb.config.lanes
+    print(f"REPORT group_k32768 {group[2]} idle array cycles of {group[3]} ({100 * group[2] / group[3]:.1f}%) "
+          f"at {lanes} lanes, no requirement", flush=True)
+    report_target("group_array_use", f"{group[0]:.2f}% per group against {tensor[0]:.2f}% per tensor "
+                  f"at {lanes} lanes", "within 1 percentage point")
+    report_target("group_port_busy", f"{group[1]:.2f}% per group against {tensor[1]:.2f}% per tensor "
+                  f"at {lanes} lanes", "within 1 percentage point")
+    apart = [f"{what} {group[i]:.2f}% against {tensor[i]:.2f}%"
+             for i, what in ((0, "array use"), (1, "weight port busy")) if abs(group[i] - tensor[i]) > 1.0]
+    assert not apart, f"per-group job more than one point from the per-tensor job: {', '.join(apart)}"
 
 
 # ERRORS
 
 FULL_SHAPES = ((2, 32768), (8, 8192), (4, 16384))
+BURST_BEATS = 16  # a 1 KiB weight burst
 
 
 def full_job(tb, index=0, flags=jb.FLAG_IRQ):
@@ -818,7 +847,17 @@ async def test_error_weight_slverr(dut):
     assert [b.block for b in outcomes[0].blocks] == [0, 1]
     assert tb.wport.error_beats, "the faulted beat was never read"
     address, outstanding = tb.wport.error_beats[0]
-    assert outstanding >= 16, f"only {outstanding} bursts outstanding when the error beat returned"
+
+    # At 96 lanes the decoder takes a beat per cycle, faster than the port delivers, so all 16 bursts stay
+    # in flight. At 24 lanes it takes a quarter beat per cycle, so room for a burst frees every 64 cycles and
+    # the bursts requested within the read latency are still waiting with the faulted one.
+    if tb.config.lanes == 96:
+        want = 16
+    else:
+        want = 1 + tb.wport.latency // (4 * BURST_BEATS)
+    tb.log.info("%d bursts outstanding when the error beat returned, at least %d expected at %d lanes",
+                outstanding, want, tb.config.lanes)
+    assert outstanding >= want, f"only {outstanding} bursts outstanding when the error beat returned, want {want}"
     await resume_full(tb, index=2)
 
 

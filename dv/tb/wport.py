@@ -87,6 +87,9 @@ class WeightPort:
         self.error_beats = []
         self.error_bursts = []
         self.ar_edges = []
+        self.reordered = 0      # bursts whose first beat left before an older burst had finished
+        self.interleaved = 0    # beats sent while another burst was part way through
+        self.last_beat_edge = None
         self.driven = {}
         self._idle()
         self.task = cocotb.start_soon(self._run())
@@ -147,6 +150,13 @@ class WeightPort:
             self.violations.append(f"AR {address:#x}: not beat aligned")
         if first >> 10 != last >> 10:
             self.violations.append(f"AR {address:#x} len {length}: crosses a 1 KiB boundary")
+
+    def _note_order(self, burst):
+        others = [b for q in self.queues.values() for b in q if b is not burst]
+        if burst.sent == 0 and any(b.number < burst.number for b in others):
+            self.reordered += 1
+        if any(b.sent for b in others):
+            self.interleaved += 1
 
     def _pick(self, withheld=()):
         ready = [rid for rid, q in self.queues.items()
@@ -210,8 +220,10 @@ class WeightPort:
             transferred = self.current is not None and self.driven[rvalid] and ready
             if transferred:
                 burst = self.current
+                self._note_order(burst)
                 burst.sent += 1
                 self.beats += 1
+                self.last_beat_edge = edge_number()
                 if burst.sent > burst.length:
                     self.queues[burst.rid].popleft()
                 self.current = None
