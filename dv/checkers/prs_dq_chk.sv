@@ -1,6 +1,9 @@
 // Bound checker of the dequantize and write-back unit.
 module prs_dq_chk #(
-    parameter integer ADDR_W = 40
+    parameter integer ADDR_W  = 40,
+    parameter integer CREDITS = 16,
+    parameter integer DEPTH   = 256,
+    parameter integer CNT_W   = 9
 ) (
     input wire              clk,
     input wire              rst_n,
@@ -21,16 +24,19 @@ module prs_dq_chk #(
     input wire              prs_seq_dq_b_valid,
     input wire              prs_dq_st_valid,
     input wire              prs_seq_flush,
-    input wire [       4:0] bundle_count,
+    input wire [ CNT_W-1:0] bundle_count,
     input wire [       1:0] commits,
     input wire              writer_active,
     input wire [       4:0] outstanding,
     input wire              op_fire,
+    input wire              op_spread,
+    input wire              op_last,
     input wire [       2:0] tc_pr_ptr,
     input wire [       2:0] tc_sc_ptr,
     input wire              pair_rd,
     input wire              pair_wr,
     input wire              pair_hazard,
+    input wire              pair_prefetch,
     input wire              f0_fire,
     input wire              f0_end,
     input wire              ret_due,
@@ -42,7 +48,7 @@ module prs_dq_chk #(
     input wire              bq_ram_write,
     input wire [       1:0] bq_stage_count,
     input wire              bq_rd_pending,
-    input wire [       4:0] bq_ram_count,
+    input wire [ CNT_W-1:0] bq_ram_count,
     input wire [       2:0] bq_head_count
 );
 
@@ -135,25 +141,34 @@ module prs_dq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) prs_dq_st_valid |=> !prs_dq_st_valid);
 
   // CREDITS
-  // Every bundle taken from the queue returns its credit in the next cycle.
-  reg [4:0] credits_owed;
+  // The queue must have room for every bundle the array can still send, and
+  // a credit is kept back only for a bundle that is still queued.
+  reg [5:0] credits_owed;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      credits_owed <= 5'd0;
+      credits_owed <= 6'd0;
     end else if (prs_seq_flush) begin
-      credits_owed <= 5'd0;
+      credits_owed <= 6'd0;
     end else begin
-      credits_owed <= credits_owed + {4'd0, prs_lut_sp_valid} - {4'd0, prs_dq_credit};
+      credits_owed <= credits_owed + {5'd0, prs_lut_sp_valid} - {5'd0, prs_dq_credit};
     end
   end
 
   a_bundle_room :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) prs_lut_sp_valid |-> (bundle_count < 5'd16));
-
-  a_credit_per_bundle :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-      credits_owed == bundle_count + {4'd0, prs_dq_credit});
+      prs_lut_sp_valid |-> (int'(bundle_count) < DEPTH));
+
+  a_credits_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) int'(credits_owed) <= CREDITS);
+
+  a_room_for_credits :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      int'(bundle_count) + CREDITS - int'(credits_owed) <= DEPTH);
+
+  a_credit_kept_for_bundle :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      int'(credits_owed) <= int'(bundle_count) + int'(prs_dq_credit));
 
   // COMMITS
   // The next row block is committed only after the previous one reported, so a
@@ -168,6 +183,11 @@ module prs_dq_chk #(
 
   a_pair_port :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !(pair_rd && pair_wr));
+
+  // A spread op's rows never write pairs, because a packed tile is always
+  // the last slice of its row block.
+  a_spread_last :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) (op_fire && op_spread) |-> op_last);
 
   a_pair_read_clean :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) pair_rd |-> !pair_hazard);
@@ -193,11 +213,11 @@ module prs_dq_chk #(
   // when it is issued.
   a_bq_occupancy :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
-      bundle_count == {3'd0, bq_stage_count} + bq_ram_count + {4'd0, bq_rd_pending} +
-      {2'd0, bq_head_count});
+      int'(bundle_count) == int'(bq_stage_count) + int'(bq_ram_count) + int'(bq_rd_pending) +
+      int'(bq_head_count));
 
   a_bq_write_room :
-  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) bq_ram_write |-> (bq_ram_count < 5'd16));
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) bq_ram_write |-> (int'(bq_ram_count) < DEPTH));
 
   a_bq_head_room :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0 || prs_seq_flush)
@@ -205,18 +225,25 @@ module prs_dq_chk #(
 
   // COVER
   c_bq_backlog :
-  cover property (@(posedge clk) bq_ram_write && bq_ram_count != 5'd0);
+  cover property (@(posedge clk) bq_ram_write && bq_ram_count != 0);
   c_error_response :
   cover property (@(posedge clk) prs_seq_dq_b_valid && outstanding > 5'd1);
   c_pair_stall :
   cover property (@(posedge clk) pair_hazard);
   c_span_return :
   cover property (@(posedge clk) ret_due);
+  c_pair_prefetch :
+  cover property (@(posedge clk) pair_prefetch && pair_rd);
+  c_spread_op :
+  cover property (@(posedge clk) op_fire && op_spread);
 
 endmodule
 
 bind prs_dq prs_dq_chk #(
-    .ADDR_W(ADDR_W)
+    .ADDR_W (ADDR_W),
+    .CREDITS(PRS_DQ_CREDITS),
+    .DEPTH  (BUNDLE_DEPTH),
+    .CNT_W  (BUNDLE_CNT_W)
 ) u_prs_dq_chk (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -242,15 +269,18 @@ bind prs_dq prs_dq_chk #(
     .writer_active      (writer_active),
     .outstanding        (u_write.out_count),
     .op_fire            (op_fire),
+    .op_spread          (spread),
+    .op_last            (tile_rb_last),
     .tc_pr_ptr          (tc_pr_ptr),
     .tc_sc_ptr          (tc_sc_ptr),
-    .pair_rd            (u_fp.pair_rd),
-    .pair_wr            (u_fp.pair_wr),
-    .pair_hazard        (u_fp.hazard),
-    .f0_fire            (u_fp.f0_fire),
-    .f0_end             (u_fp.f0_end),
-    .ret_due            (u_fp.ret_due),
-    .ret_busy           (u_fp.ret_busy),
+    .pair_rd            (u_fp.u_issue.pair_rd),
+    .pair_wr            (u_fp.u_issue.pair_wr),
+    .pair_hazard        (u_fp.u_issue.read_hazard),
+    .pair_prefetch      (u_fp.u_issue.prefetch),
+    .f0_fire            (u_fp.u_issue.f0_fire),
+    .f0_end             (u_fp.u_issue.f0_end),
+    .ret_due            (u_fp.u_issue.ret_due),
+    .ret_busy           (u_fp.u_issue.ret_busy),
     .row_result         (u_fp.row_valid),
     .group_result       (u_fp.group_valid),
     .beat_held          (u_write.beat_held),

@@ -7,6 +7,8 @@ rtl/dq/prs_dq_ascale.v
 rtl/dq/prs_dq_twosum.v
 rtl/dq/prs_dq_scale.v
 rtl/dq/prs_dq_bq.v
+rtl/dq/prs_dq_issue.v
+rtl/dq/prs_dq_chain.v
 rtl/dq/prs_dq_fp.v
 rtl/dq/prs_dq_obuf.v
 rtl/dq/prs_dq_write.v

@@ -101,7 +101,11 @@ module prs_dq #(
   output wire prs_dq_idle;
 
   localparam integer BUNDLE_W = 3 + 3 * ACC_W + 8 + 3 + 1;
-  localparam integer BUNDLE_CNT_W = 5;
+  // The array sends the bundles of a 24-lane pass in its last quarter, one a
+  // cycle, so the queue holds what the datapath has not yet taken.
+  localparam integer BUNDLE_DEPTH = 256;
+  localparam integer BUNDLE_CNT_W = 9;
+  localparam integer OWED_W = 5;
   localparam integer TC_SLOTS = 4;
   localparam integer TC_PTR_W = 3;  // two index bits and a wrap bit
   localparam [1:0] HALF_FREE = 2'd0;
@@ -156,54 +160,46 @@ module prs_dq #(
   endgenerate
 
   // SCALE BEATS
-  // One beat is held, so a scale beat is taken at most every other cycle.
-  // Scales are a small part of a tile, and the ready stays registered.
-  reg sc_valid;
-  reg [511:0] sc_data;
+  // Two beats are held, so a beat can be taken in every cycle.
+  wire sc_valid;
+  wire [1:0] sc_count;
+  wire [511:0] sc_data;
   wire sc_pop;
 
-  assign prs_dq_sc_ready = running & ~sc_valid;
+  assign prs_dq_sc_ready = running & (sc_count != 2'd2);
   wire sc_push = prs_dec_sc_valid & prs_dq_sc_ready;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sc_valid <= 1'b0;
-    end else if (clear) begin
-      sc_valid <= 1'b0;
-    end else if (sc_push) begin
-      sc_valid <= 1'b1;
-    end else if (sc_pop) begin
-      sc_valid <= 1'b0;
-    end
-  end
-
-  // The buffer loads whenever it is empty, for the same reason as the ring.
-  wire sc_clk;
-
-  prs_clk_gate u_sc_gate (
-      .clk (clk),
-      .en  (prs_dq_sc_ready),
-      .gclk(sc_clk)
+  prs_gated_fifo #(
+      .WIDTH  (512),
+      .DEPTH  (2),
+      .COUNT_W(2),
+      .PRELOAD(1)
+  ) u_sc_beats (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .push     (sc_push),
+      .push_data(prs_dec_sc_data),
+      .pop      (sc_pop),
+      .valid    (sc_valid),
+      .count    (sc_count),
+      .head     (sc_data)
   );
-
-  always @(posedge sc_clk) begin
-    sc_data <= prs_dec_sc_data;
-  end
 
   wire [PRS_TC_W-1:0] sc_tile = tc_ring[tc_sc_ptr[1:0]];
   wire [4:0] sc_tile_beats = sc_tile[PRS_TC_MS_BEATS+:5];
   wire sc_pending = (tc_sc_ptr != tc_wr_ptr);
-  wire [TC_PTR_W-1:0] sc_ahead = tc_sc_ptr - tc_pr_ptr;
-  wire sc_room = (sc_ahead < 3'd2);
   reg [4:0] sc_beat;
   reg [15:0] tensor_scale[0:1];
 
-  // A tile's half is rewritten only after the datapath's last scale read of
-  // that tile, which with one span per cycle follows the end op's issue.
+  // The scale store has a slot for each entry of the tile command ring, so
+  // the writer can run as far ahead as the ring holds tiles. A slot is
+  // rewritten only after the datapath's last scale read of its old tile,
+  // which with one span per cycle follows the end op's issue.
   wire sc_hold;
-  wire sc_rd_half;
-  wire sc_wr_valid = sc_pending & sc_room & (sc_tile_beats != 5'd0) & sc_valid &
-      ~(sc_hold & (tc_sc_ptr[0] == sc_rd_half));
+  wire [1:0] sc_rd_slot;
+  wire sc_wr_valid = sc_pending & (sc_tile_beats != 5'd0) & sc_valid &
+      ~(sc_hold & (tc_sc_ptr[1:0] == sc_rd_slot));
   wire sc_wr_ready;
   assign sc_pop = sc_wr_valid & sc_wr_ready;
   wire sc_tile_done = sc_pending & ((sc_tile_beats == 5'd0) | (sc_pop & (sc_beat == sc_tile_beats - 1'b1)));
@@ -249,27 +245,24 @@ module prs_dq #(
       .clear    (clear),
       .wr_valid (sc_wr_valid),
       .wr_ready (sc_wr_ready),
-      .wr_half  (tc_sc_ptr[0]),
+      .wr_slot  (tc_sc_ptr[1:0]),
       .wr_beat  (sc_beat),
       .wr_data  (sc_data),
       .rd_en    (sc_rd_en),
-      .rd_half  (sc_rd_half),
+      .rd_slot  (sc_rd_slot),
       .rd_base  (sc_rd_base),
       .rd_scales(sc_rd_scales)
   );
 
   // SPAN BUNDLES
-  // The array spends a credit per bundle, so the queue never overflows.
   wire bd_valid;
   wire [BUNDLE_W-1:0] bd_data;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [BUNDLE_CNT_W-1:0] bd_count;  // read by the bound checker
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [BUNDLE_CNT_W-1:0] bd_count;
   wire bd_pop;
 
   prs_dq_bq #(
       .WIDTH(BUNDLE_W),
-      .DEPTH(PRS_DQ_CREDITS),
+      .DEPTH(BUNDLE_DEPTH),
       .CNT_W(BUNDLE_CNT_W)
   ) u_bundles (
       .clk(clk),
@@ -291,13 +284,29 @@ module prs_dq #(
   wire [2:0] bd_token = bd_data[3+3*ACC_W+8+:3];
   wire bd_end = bd_data[BUNDLE_W-1];
 
+  // CREDITS
+  // A bundle's credit goes back as soon as the queue has room for it and for
+  // every bundle the array can still send, which is its credits plus those
+  // in flight. Credits owed are returned one per cycle as room frees. The
+  // room ignores a pop in the same cycle, to keep the datapath's stall off
+  // this path.
+  reg [OWED_W-1:0] owed;
+  wire [BUNDLE_CNT_W:0] queued = {1'b0, bd_count} + {{BUNDLE_CNT_W{1'b0}}, prs_lut_sp_valid};
+  wire [OWED_W-1:0] owed_now = owed + {{(OWED_W - 1) {1'b0}}, prs_lut_sp_valid};
+  wire [BUNDLE_CNT_W:0] room_need = queued + PRS_DQ_CREDITS[BUNDLE_CNT_W:0] + 1'b1;
+  wire give = (owed_now != {OWED_W{1'b0}}) &
+      (room_need <= BUNDLE_DEPTH[BUNDLE_CNT_W:0] + {{(BUNDLE_CNT_W + 1 - OWED_W) {1'b0}}, owed_now});
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      owed <= {OWED_W{1'b0}};
       prs_dq_credit <= 1'b0;
     end else if (clear) begin
+      owed <= {OWED_W{1'b0}};
       prs_dq_credit <= 1'b0;
     end else begin
-      prs_dq_credit <= bd_pop;
+      owed <= owed_now - {{(OWED_W - 1) {1'b0}}, give};
+      prs_dq_credit <= give;
     end
   end
 
@@ -335,11 +344,12 @@ module prs_dq #(
   wire half_open = claimed | ~tile_rb_last | (half_state[issue_half] == HALF_FREE);
 
   // OP GENERATION
-  // Per row and group, a packed lane row closes spans of three rows, and
-  // they are sent one row per op because each row owns its own (s, e). With
-  // one span per cycle, every span is an op of its own, except the spans of
-  // one row per group, which stay one op and are summed in turn.
-  wire serial = (SPANS == 1) ? ~(tile_group & ~tile_packed) : (tile_group & tile_packed);
+  // With one span per cycle, every span is an op of its own, except the
+  // spans of one row per group, which stay one op and are summed in turn.
+  // With three, a bundle is one op. A packed per-group bundle holds spans of
+  // three rows, each with its own (s, e), and its rows take a step each.
+  wire serial = (SPANS == 1) & ~(tile_group & ~tile_packed);
+  wire spread = (SPANS > 1) & tile_group & tile_packed;
   wire [2:0] lanes_left = bd_mask & ~lanes_done;
   wire [2:0] lane_pick = lanes_left[0] ? 3'b001 : (lanes_left[1] ? 3'b010 : 3'b100);
   wire [2:0] lanes_now = serial ? lane_pick : lanes_left;
@@ -433,11 +443,12 @@ module prs_dq #(
       .op_end         (~data_op),
       .op_block_end   (tile_rb_last & last_pass),
       .op_group       (tile_group),
+      .op_spread      (spread),
       .op_tensor      (tile_tensor),
       .op_first       (tile_rb_first),
       .op_last        (tile_rb_last),
       .op_word_last   (op_word_last),
-      .op_par         (tc_pr_ptr[0]),
+      .op_slot        (tc_pr_ptr[1:0]),
       .op_half        (issue_half),
       .op_token       (bd_token),
       .op_row         (op_row),
@@ -448,7 +459,7 @@ module prs_dq #(
       .op_tensor_scale(tensor_scale[tile_slot]),
       .sc_rd_en       (sc_rd_en),
       .sc_rd_hold     (sc_hold),
-      .sc_rd_half     (sc_rd_half),
+      .sc_rd_slot     (sc_rd_slot),
       .sc_rd_base     (sc_rd_base),
       .sc_rd_scales   (sc_rd_scales),
       .res_valid      (res_valid),

@@ -1,4 +1,4 @@
-// Weight scale store of two tiles, one or three consecutive entries read per cycle.
+// Weight scale store of four tiles, one or three consecutive entries read per cycle.
 module prs_dq_scale #(
     parameter integer SPANS = 3
 ) (
@@ -8,12 +8,12 @@ module prs_dq_scale #(
     // beat writes
     input  wire                wr_valid,
     output wire                wr_ready,
-    input  wire                wr_half,
+    input  wire [         1:0] wr_slot,
     input  wire [         4:0] wr_beat,
     input  wire [       511:0] wr_data,
     // entry reads, data one cycle after rd_en
     input  wire                rd_en,
-    input  wire                rd_half,
+    input  wire [         1:0] rd_slot,
     input  wire [         9:0] rd_base,
     output wire [16*SPANS-1:0] rd_scales
 );
@@ -29,8 +29,8 @@ module prs_dq_scale #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [5:0] next_word = first_word + 1'b1;  // its parity is the opposite bank
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [AW-1:0] first_addr = {2'b00, rd_half, first_word[5:1]};
-  wire [AW-1:0] next_addr = {2'b00, rd_half, next_word[5:1]};
+  wire [AW-1:0] first_addr = {1'b0, rd_slot, first_word[5:1]};
+  wire [AW-1:0] next_addr = {1'b0, rd_slot, next_word[5:1]};
   wire [AW-1:0] bank0_rd_addr = first_word[0] ? next_addr : first_addr;
   wire [AW-1:0] bank1_rd_addr = first_word[0] ? first_addr : next_addr;
 
@@ -47,7 +47,7 @@ module prs_dq_scale #(
 
   // WRITES YIELD TO READS
   // A beat is two words, the even one in bank 0 and the odd one in bank 1.
-  wire [AW-1:0] wr_addr = {2'b00, wr_half, wr_beat};
+  wire [AW-1:0] wr_addr = {1'b0, wr_slot, wr_beat};
   assign wr_ready = ~bank0_rd & ~bank1_rd;
   wire wr = wr_valid & wr_ready;
 
@@ -107,6 +107,45 @@ module prs_dq_scale #(
       .rdata(bank1_rdata)
   );
 
+  // HELD WORDS
+  // A bank's read data is valid only in the cycle after its read, so it is
+  // kept in a register then, and a later tag hit is served from there.
+  reg bank0_live;
+  reg bank1_live;
+  wire [WORD_W-1:0] bank0_held;
+  wire [WORD_W-1:0] bank1_held;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank0_live <= 1'b0;
+      bank1_live <= 1'b0;
+    end else begin
+      bank0_live <= bank0_rd;
+      bank1_live <= bank1_rd;
+    end
+  end
+
+  prs_gated_reg #(
+      .WIDTH(WORD_W)
+  ) u_bank0_held (
+      .clk (clk),
+      .load(bank0_live),
+      .d   (bank0_rdata),
+      .q   (bank0_held)
+  );
+
+  prs_gated_reg #(
+      .WIDTH(WORD_W)
+  ) u_bank1_held (
+      .clk (clk),
+      .load(bank1_live),
+      .d   (bank1_rdata),
+      .q   (bank1_held)
+  );
+
+  wire [WORD_W-1:0] bank0_word = bank0_live ? bank0_rdata : bank0_held;
+  wire [WORD_W-1:0] bank1_word = bank1_live ? bank1_rdata : bank1_held;
+
   // ENTRY SELECT
   reg first_odd_s1;
   reg [3:0] offset_s1;
@@ -118,7 +157,7 @@ module prs_dq_scale #(
     end
   end
 
-  wire [2*WORD_W-1:0] window = first_odd_s1 ? {bank0_rdata, bank1_rdata} : {bank1_rdata, bank0_rdata};
+  wire [2*WORD_W-1:0] window = first_odd_s1 ? {bank0_word, bank1_word} : {bank1_word, bank0_word};
   assign rd_scales = window[{1'b0, offset_s1, 4'b0}+:16*SPANS];
 
 endmodule

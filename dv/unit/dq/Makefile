@@ -16,12 +16,12 @@ PYTHON ?= python3
 # RTL_ROOT points at a copy of the tree to run a planted fault against this bench.
 RTL_ROOT ?= $(SOURCES)
 SIM_BUILD ?= $(REPO)/build/dq/sim_build_r$(BUILD_R)_l$(LANES)
-VERILOG_SOURCES := $(RTL_ROOT)/rtl/common/prs_fifo.v \
-                   $(RTL_ROOT)/rtl/common/prs_clk_gate.v \
-                   $(RTL_ROOT)/rtl/common/prs_ram_sp.v \
+VERILOG_SOURCES := $(addprefix $(RTL_ROOT)/,$(shell cat $(REPO)/rtl/common/files.f)) \
                    $(addprefix $(RTL_ROOT)/,$(shell cat $(REPO)/rtl/dq/files.f)) \
+                   $(addprefix $(SOURCES)/,$(shell cat $(REPO)/dv/checkers/common.f)) \
                    $(addprefix $(SOURCES)/,$(shell cat $(REPO)/dv/checkers/dq.f))
 
+EXTRA_ARGS += $(SOURCES)/rtl/lint_waivers.vlt
 EXTRA_ARGS += +incdir+$(RTL_ROOT)/rtl/include --assert --x-assign unique --x-initial unique \
               -GBUILD_R=$(BUILD_R) -GLANES=$(LANES)
 EXTRA_ARGS += --output-split 5000 --output-split-cfuncs 2000

@@ -24,6 +24,7 @@ CREDITS = 16
 BUILD_R = int(os.environ.get("BUILD_R", "0"))
 LANES = int(os.environ.get("LANES", "96"))
 SPANS = 1 if LANES < 96 else 3  # spans the datapath takes per cycle
+QUARTERS = 4 if LANES < 96 else 1  # array cycles per lane row
 ACC_W = 40 if BUILD_R else 32
 FRAC_W = 9 if BUILD_R else 0  # build R sums carry residual fractions
 
@@ -32,14 +33,27 @@ def ceil_div(a, b):
     return -(-a // b)
 
 
+# Inputs change at a random time in each cycle, high phase or low, as the
+# outputs of flops and of logic after them would. Every ready and valid the
+# unit drives comes from flops, so it can be sampled anywhere in the cycle.
+DRIVE_DELAYS_NS = (1, 2, 3, 4, 6, 7, 8, 9)
+drive_rng = random.Random(int(os.environ.get("COCOTB_RANDOM_SEED", "7")) + 101)
+
+
+async def drive_point(dut):
+    """The next time at which a driver may change inputs: after a rising edge, at a random delay."""
+    await RisingEdge(dut.clk)
+    await Timer(drive_rng.choice(DRIVE_DELAYS_NS), unit="ns")
+
+
 async def wait_ready(dut, ready):
-    """Hold valid from a falling edge until ready is seen before a rising edge."""
+    """Hold valid until ready is seen, then move to the drive point after the transfer."""
     while True:
         await ReadOnly()
         if int(ready.value):
             break
-        await FallingEdge(dut.clk)
-    await FallingEdge(dut.clk)
+        await drive_point(dut)
+    await drive_point(dut)
 
 
 class Job:
@@ -221,6 +235,8 @@ class Bench:
         self.job_words = [0, 0]
         self.tasks = []
         self.error_bursts = set()
+        self.array_timing = False
+        self.credit_waits = 0
 
     async def reset(self, first=True):
         dut = self.dut
@@ -285,7 +301,7 @@ class Bench:
         for job in jobs:
             for t in job.tiles:
                 word, _ = job.tile_command(t)
-                await FallingEdge(dut.clk)
+                await drive_point(dut)
                 dut.prs_seq_tc_dq_valid.value = 1
                 dut.prs_seq_tc_dq.value = word
                 await wait_ready(dut, dut.prs_dq_tc_ready)
@@ -302,23 +318,34 @@ class Bench:
                         i = 32 * b + j
                         value = entries[i] if i < len(entries) else self.rng.getrandbits(16)
                         data |= value << (16 * j)
-                    await FallingEdge(dut.clk)
+                    await drive_point(dut)
                     while self.rng.random() < self.gap_p:
-                        await FallingEdge(dut.clk)
+                        await drive_point(dut)
                     dut.prs_dec_sc_valid.value = 1
                     dut.prs_dec_sc_data.value = data
                     await wait_ready(dut, dut.prs_dq_sc_ready)
                     dut.prs_dec_sc_valid.value = 0
 
     async def send_bundles(self, jobs):
+        """Bundles in array order. With array_timing a pass takes QUARTERS cycles per lane row and
+        sends its bundles in the last quarter, as the array does, and cycles lost to credits are counted."""
         dut = self.dut
         for job in jobs:
             for t in job.tiles:
+                lane_rows = ceil_div(t["rows"], 3) if t["packed"] else t["rows"]
+                pass_start = True
                 for mask, values, row, tok, end in bundles_of_tile(job, t, self.rng):
-                    await FallingEdge(dut.clk)
+                    await drive_point(dut)
+                    if self.array_timing and pass_start:
+                        dut.prs_lut_sp_valid.value = 0
+                        for _ in range((QUARTERS - 1) * lane_rows):
+                            await drive_point(dut)
+                    pass_start = bool(end)
                     while self.credits == 0 or self.rng.random() < self.gap_p:
                         dut.prs_lut_sp_valid.value = 0
-                        await FallingEdge(dut.clk)
+                        if self.credits == 0:
+                            self.credit_waits += 1
+                        await drive_point(dut)
                     self.credits -= 1
                     dut.prs_lut_sp_valid.value = 1
                     dut.prs_lut_sp_mask.value = mask
@@ -329,7 +356,7 @@ class Bench:
                     dut.prs_lut_sp_row.value = row
                     dut.prs_lut_sp_token.value = tok
                     dut.prs_lut_sp_end.value = end
-        await FallingEdge(dut.clk)
+        await drive_point(dut)
         dut.prs_lut_sp_valid.value = 0
 
     async def send_commits(self, total_blocks):
@@ -339,10 +366,10 @@ class Bench:
             while len(self.status) < block:
                 await RisingEdge(dut.clk)
             await ClockCycles(dut.clk, self.rng.randint(*self.commit_delay))
-            await FallingEdge(dut.clk)
+            await drive_point(dut)
             dut.prs_seq_commit.value = 1
             self.commits_sent += 1
-            await FallingEdge(dut.clk)
+            await drive_point(dut)
             dut.prs_seq_commit.value = 0
 
     async def aw_w_responder(self):
@@ -352,7 +379,7 @@ class Bench:
         self.current = None
         while True:
             pending_aw, pending_b = self.pending_aw, self.pending_b
-            await FallingEdge(dut.clk)
+            await drive_point(dut)
             dut.prs_seq_dq_aw_ready.value = int(self.rng.random() < self.aw_ready_p)
             dut.prs_seq_dq_w_ready.value = int(self.rng.random() < self.w_ready_p)
             if pending_b and self.rng.random() < 0.5:
@@ -687,7 +714,7 @@ async def abort_job(bench, dut, job, hold_reset):
         bench.memory.clear()
         await bench.reset(first=False)
         return
-    await FallingEdge(dut.clk)
+    await drive_point(dut)
     dut.prs_seq_flush_req.value = 1
     await ReadOnly()
     pending = int(dut.prs_dq_aw_valid.value)
@@ -699,11 +726,11 @@ async def abort_job(bench, dut, job, hold_reset):
             break
     assert int(dut.prs_dq_idle.value), "no idle after flush request"
     assert len(bench.bursts) <= issued + pending, "a burst started after the flush request"
-    await FallingEdge(dut.clk)
+    await drive_point(dut)
     bench.stop_drivers()
-    await FallingEdge(dut.clk)
+    await drive_point(dut)
     dut.prs_seq_flush.value = 1
-    await FallingEdge(dut.clk)
+    await drive_point(dut)
     dut.prs_seq_flush.value = 0
     dut.prs_seq_flush_req.value = 0
 
@@ -780,8 +807,37 @@ async def test_throughput(dut):
 
 
 @cocotb.test()
+async def test_array_pace(dut):
+    """Bundles sent at the array's pace never wait for a credit, per group and per row.
+
+    At 24 lanes a pass sends its bundles one per cycle in its last quarter,
+    three spans each, against one span per cycle in the datapath, so the
+    queue takes the backlog. At 96 lanes a packed per-group bundle holds
+    three rows, which go through the chain side by side. The tiles of 128
+    elements or fewer are packed.
+    """
+    bench, rng = await start(dut, 15, gap_p=0.0, aw_ready_p=1.0, w_ready_p=1.0,
+                             commit_delay=(0, 0))
+    bench.array_timing = True
+    shapes = [(GROUP, 2, 256, 384 * 2 + 128), (ROW, 2, 300, 128), (TENSOR, 1, 256, 384),
+              (GROUP, 2, 700, 100)]
+    for smode, batch, n, k in shapes:
+        job = Job(rng, 0, smode, batch, n, k, 0x200000, 64 * ceil_div(2 * n, 64))
+        fill_random(job, rng)
+        bench.status = []
+        bench.commits_sent = 0
+        bench.memory = {}
+        bench.credit_waits = 0
+        await bench.run_jobs([job])
+        check_memory(bench, [job])
+        dut._log.info("smode %d, batch %d, N %d, K %d: %d cycles waiting for a credit",
+                      smode, batch, n, k, bench.credit_waits)
+        assert bench.credit_waits == 0, f"the array waited {bench.credit_waits} cycles for credits"
+
+
+@cocotb.test()
 async def test_scale_reuse(dut):
-    """Per row with two slices: every row block's scales land in the same store half."""
+    """Per row with two slices: every row block's scales land in the same store slot."""
     bench, rng = await start(dut, 13)
     job = Job(rng, 0, ROW, 2, 600, 700, 0xD0000, 64 * 20)
     fill_random(job, rng)
