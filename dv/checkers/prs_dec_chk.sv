@@ -313,6 +313,176 @@ module prs_dec_chk #(
     end
   endgenerate
 
+  // TRACKED GROUPS
+  // Each tile tracks two stream positions picked by an LFSR, records the
+  // groups found there in the accepted beats and checks them in the lane rows.
+  reg [31:0] lfsr;
+  reg [1:0] pack_ring[0:RING-1];
+  reg [8:0] meta_ring[0:RING-1];  // scale, offset and residual beats
+  reg [8:0] wt_ring[0:RING-1];
+  reg [8:0] sym_row_ring[0:1][0:RING-1];
+  reg [6:0] sym_group_ring[0:1][0:RING-1];
+  reg [PRS_GROUP_W-1:0] sym_value_ring[0:1][0:RING-1];
+  reg sym_got_ring[0:1][0:RING-1];
+  reg [4:0] stream_rd;
+  reg [8:0] stream_beat;
+  reg [1:0] sym_seen;  // symbols of the lane-row tile seen so far
+
+  wire [31:0] lfsr_next = {lfsr[30:0], 1'b0} ^ (lfsr[31] ? 32'h0400_0007 : 32'd0);
+  wire [8:0] tc_rows_in = prs_seq_tc_dec[PRS_TC_ROWS+:9];
+  wire [6:0] tc_groups_in = prs_seq_tc_dec[PRS_TC_GROUPS+:7];
+  wire [8:0] pick_row_a = 9'(lfsr[15:0] % {7'd0, tc_rows_in});
+  wire [8:0] pick_row_b = 9'(lfsr_next[15:0] % {7'd0, tc_rows_in});
+  wire [6:0] pick_group_a = 7'(lfsr[31:16] % {9'd0, tc_groups_in});
+  wire [6:0] pick_group_b = 7'(lfsr_next[31:16] % {9'd0, tc_groups_in});
+  wire pick_swap = (pick_row_b < pick_row_a) || ((pick_row_b == pick_row_a) && (pick_group_b < pick_group_a));
+  wire [8:0] tc_meta = {4'd0, prs_seq_tc_dec[PRS_TC_MS_BEATS+:5]} +
+      ((BUILD_R != 0) ? {5'd0, prs_seq_tc_dec[PRS_TC_MO_BEATS+:4]} +
+                        {3'd0, prs_seq_tc_dec[PRS_TC_MR_BEATS+:6]} : 9'd0);
+
+  // Weight beat at the head of the input and the stream positions it holds.
+  // The groups are read while the beat waits at the head, because with
+  // sub-beats a lane row can leave before the beat is taken.
+  wire [1:0] stream_pack = pack_ring[stream_rd];
+  wire [8:0] stream_meta = meta_ring[stream_rd];
+  wire stream_weight = head_valid && !draining && !stopped && (stream_beat >= stream_meta);
+  wire [8:0] weight_index = stream_beat - stream_meta;
+  wire [7:0] stream_gpb = (stream_pack == PRS_PACK_2BIT) ? PRS_GPB_2BIT[7:0] :
+                          (stream_pack == PRS_PACK_5T) ? PRS_GPB_5T[7:0] : PRS_GPB_3OF4[7:0];
+  wire [16:0] stream_base = 17'(weight_index) * 17'(stream_gpb);
+  wire stream_tile_end = beat_take && (stream_beat + 9'd1 == stream_meta + wt_ring[stream_rd]);
+
+  // Group j of a beat as engine trits, decoded from the packing rules.
+  function automatic [PRS_GROUP_W-1:0] group_of(input [PRS_BEAT_W-1:0] beat, input [1:0] pack,
+                                                input integer j);
+    integer m;
+    integer t;
+    integer digit;
+    integer nonzero;
+    reg [7:0] code;
+    reg [4:0] code3;
+    reg [1:0] trit;
+    begin
+      group_of = {PRS_GROUP_W{1'b0}};
+      nonzero  = 0;
+      code3    = beat[64*(j/12)+5*(j%12)+:5];
+      for (m = 0; m < 4; m = m + 1) begin
+        trit = PRS_TRIT_ZERO;
+        if (pack == PRS_PACK_2BIT) begin
+          code = {6'd0, beat[8*j+2*m+:2]};
+          trit = (code == 8'd0) ? PRS_TRIT_NEG : (code == 8'd2) ? PRS_TRIT_POS : PRS_TRIT_ZERO;
+        end else if (pack == PRS_PACK_5T) begin
+          t = 4 * j + m;
+          code = beat[8*(t/5)+:8];
+          digit = {24'd0, code};
+          digit = (digit / (3 ** (t % 5))) % 3;
+          trit = (digit == 0) ? PRS_TRIT_NEG : (digit == 2) ? PRS_TRIT_POS : PRS_TRIT_ZERO;
+        end else if (code3[1:0] != m[1:0]) begin
+          trit = code3[2+nonzero] ? PRS_TRIT_NEG : PRS_TRIT_POS;
+          nonzero = nonzero + 1;
+        end
+        group_of[2*m+:2] = trit;
+      end
+    end
+  endfunction
+
+  reg [1:0] sym_here;
+  reg [1:0] sym_match;
+  reg [8:0] sym_lrow;
+  reg [1:0] sym_third;
+  reg [6:0] sym_lane;
+  integer taken;
+  integer sym;
+  wire [16:0] sym_pos[0:1];
+  wire [1:0] sym_in_beat;
+  genvar held;
+
+  generate
+    for (held = 0; held < 2; held = held + 1) begin : g_sym_pos
+      assign sym_pos[held] = 17'(sym_row_ring[held][stream_rd]) * 17'(groups_ring[stream_rd]) +
+          17'(sym_group_ring[held][stream_rd]);
+      assign sym_in_beat[held] = (sym_pos[held] >= stream_base) &&
+          (sym_pos[held] < stream_base + 17'(stream_gpb));
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lfsr        <= 32'h1357_9BDF;
+      stream_rd   <= 5'd0;
+      stream_beat <= 9'd0;
+      sym_seen    <= 2'd0;
+    end else if (prs_seq_flush) begin
+      stream_rd   <= 5'd0;
+      stream_beat <= 9'd0;
+      sym_seen    <= 2'd0;
+    end else begin
+      if (tc_fire) begin
+        lfsr <= {lfsr_next[30:0], 1'b0} ^ (lfsr_next[31] ? 32'h0400_0007 : 32'd0);
+        pack_ring[ring_wr] <= prs_seq_tc_dec[PRS_TC_PACK+:2];
+        meta_ring[ring_wr] <= tc_meta;
+        wt_ring[ring_wr] <= prs_seq_tc_dec[PRS_TC_WT_BEATS+:9];
+        sym_row_ring[0][ring_wr] <= pick_swap ? pick_row_b : pick_row_a;
+        sym_group_ring[0][ring_wr] <= pick_swap ? pick_group_b : pick_group_a;
+        sym_row_ring[1][ring_wr] <= pick_swap ? pick_row_a : pick_row_b;
+        sym_group_ring[1][ring_wr] <= pick_swap ? pick_group_a : pick_group_b;
+        sym_got_ring[0][ring_wr] <= 1'b0;
+        sym_got_ring[1][ring_wr] <= 1'b0;
+      end
+      if (beat_take) begin
+        stream_beat <= stream_tile_end ? 9'd0 : stream_beat + 9'd1;
+        if (stream_tile_end) begin
+          stream_rd <= stream_rd + 5'd1;
+        end
+      end
+      if (stream_weight) begin
+        for (taken = 0; taken < 2; taken = taken + 1) begin
+          if (sym_in_beat[taken]) begin
+            sym_value_ring[taken][stream_rd] <= group_of(
+                head_data, stream_pack, 32'(sym_pos[taken] - stream_base)
+            );
+            sym_got_ring[taken][stream_rd] <= 1'b1;
+          end
+        end
+      end
+      if (lr_fire) begin
+        sym_seen <= lr_tile_end ? 2'd0 : sym_seen | sym_here;
+      end
+    end
+  end
+
+  // Lane row and lane of each symbol of the lane-row tile.
+
+  always @(*) begin
+    for (sym = 0; sym < 2; sym = sym + 1) begin
+      if (head_packed) begin
+        sym_lrow  = sym_row_ring[sym][ring_rd] / 9'd3;
+        sym_third = 2'(sym_row_ring[sym][ring_rd] % 9'd3);
+        sym_lane  = {sym_third, 5'd0} + sym_group_ring[sym][ring_rd];
+      end else begin
+        sym_lrow  = sym_row_ring[sym][ring_rd];
+        sym_third = 2'd0;
+        sym_lane  = sym_group_ring[sym][ring_rd];
+      end
+      sym_here[sym] = (lr_seen == sym_lrow);
+      sym_match[sym] = sym_got_ring[sym][ring_rd] &&
+          (prs_dec_lr_data[PRS_GROUP_W*sym_lane+:PRS_GROUP_W] == sym_value_ring[sym][ring_rd]);
+    end
+  end
+
+  symbol_first_placed :
+  assert property (@(posedge clk) disable iff (!rst_n || prs_seq_flush)
+                   lr_fire && sym_here[0] |-> sym_match[0]);
+  symbol_second_placed :
+  assert property (@(posedge clk) disable iff (!rst_n || prs_seq_flush)
+                   lr_fire && sym_here[1] |-> sym_match[1]);
+  symbol_order :
+  assert property (@(posedge clk) disable iff (!rst_n || prs_seq_flush)
+                   lr_fire && sym_here[1] |-> sym_here[0] || sym_seen[0]);
+  symbol_beat_has_tile :
+  assert property (@(posedge clk) disable iff (!rst_n || prs_seq_flush)
+                   beat_take |-> stream_rd != ring_wr);
+
   // GEARBOX AND BUFFERS
   gearbox_depth :
   assert property (@(posedge clk) disable iff (!rst_n) gb_count <= 9'(2 * LANES) && gb_tiles <= 2'd2);

@@ -82,3 +82,190 @@ bind prs_lut_tilebuf prs_lut_tilebuf_chk #(
     .read_bank          (read_bank),
     .head_bank          (head_bank)
 );
+
+// Bound assertions of the tile buffer's pass order, seen from the array.
+// The checker binds to the array, which sees the tile commands, and shares
+// this file with the buffer's own checker.
+/* verilator lint_off DECLFILENAME */
+module prs_lut_tilebuf_order_chk #(
+    parameter integer LANES = 96
+) (
+    clk,
+    rst_n,
+    prs_seq_flush,
+    prs_seq_tc_lut_valid,
+    prs_lut_tc_ready,
+    prs_seq_tc_lut,
+    prs_lut_wr_push,
+    prs_lut_wr_half,
+    prs_lut_wr_row,
+    prs_dec_lr_data,
+    prs_lut_rd_valid_s1,
+    prs_lut_rd_half_s1,
+    prs_lut_rd_row_s1,
+    prs_lut_quarter_s2,
+    prs_lut_used_s2
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // shared constants, few used here
+  `include "prs_defs.vh"
+  `include "prs_cmd.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer USED_W = LANES * PRS_GROUP_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire prs_seq_flush;
+  input wire prs_seq_tc_lut_valid;
+  input wire prs_lut_tc_ready;
+  /* verilator lint_off UNUSEDSIGNAL */  // rows and batch only
+  input wire [PRS_TC_W-1:0] prs_seq_tc_lut;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire prs_lut_wr_push;
+  input wire prs_lut_wr_half;
+  input wire [7:0] prs_lut_wr_row;
+  input wire [PRS_LROW_W-1:0] prs_dec_lr_data;
+  input wire prs_lut_rd_valid_s1;
+  input wire prs_lut_rd_half_s1;
+  input wire [7:0] prs_lut_rd_row_s1;
+  input wire [1:0] prs_lut_quarter_s2;
+  input wire [USED_W-1:0] prs_lut_used_s2;
+
+  localparam integer QUARTERS = PRS_SLICE_GROUPS / LANES;
+  localparam integer RING = 4;  // more than the two halves
+
+  // TILES
+  // Each tile tracks one lane row, picked by an LFSR, whose data is recorded
+  // when it is written and checked in every pass and quarter that reads it.
+  reg [31:0] lfsr;
+  reg [8:0] lrows_ring[0:RING-1];
+  reg [3:0] batch_ring[0:RING-1];
+  reg [8:0] track_ring[0:RING-1];
+  reg [PRS_LROW_W-1:0] data_ring[0:RING-1];
+  reg [1:0] tile_wr;
+  reg [1:0] write_tile;
+  reg [8:0] write_row;
+  reg [1:0] read_tile;
+  reg [3:0] read_pass;
+  reg [1:0] read_quarter;
+  reg [8:0] read_row;
+  reg valid_s2;
+  reg tracked_s2;
+  reg [1:0] tile_s2;
+  reg [1:0] quarter_s2;
+
+  wire tc_take = prs_seq_tc_lut_valid && prs_lut_tc_ready;
+  wire [8:0] tc_lrows = prs_seq_tc_lut[PRS_TC_LROWS+:9];
+  wire [31:0] lfsr_next = {lfsr[30:0], 1'b0} ^ (lfsr[31] ? 32'h0400_0007 : 32'd0);
+  wire write_last = (write_row + 9'd1 == lrows_ring[write_tile]);
+  wire read_last_row = (read_row + 9'd1 == lrows_ring[read_tile]);
+  wire read_last_quarter = (read_quarter == 2'(QUARTERS - 1));
+  wire read_last_pass = (read_pass + 4'd1 == batch_ring[read_tile]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lfsr         <= 32'h2468_ACE1;
+      tile_wr      <= 2'd0;
+      write_tile   <= 2'd0;
+      write_row    <= 9'd0;
+      read_tile    <= 2'd0;
+      read_pass    <= 4'd0;
+      read_quarter <= 2'd0;
+      read_row     <= 9'd0;
+      valid_s2     <= 1'b0;
+    end else if (prs_seq_flush) begin
+      tile_wr      <= 2'd0;
+      write_tile   <= 2'd0;
+      write_row    <= 9'd0;
+      read_tile    <= 2'd0;
+      read_pass    <= 4'd0;
+      read_quarter <= 2'd0;
+      read_row     <= 9'd0;
+      valid_s2     <= 1'b0;
+    end else begin
+      if (tc_take) begin
+        lfsr <= lfsr_next;
+        lrows_ring[tile_wr] <= tc_lrows;
+        batch_ring[tile_wr] <= prs_seq_tc_lut[PRS_TC_BATCH+:4];
+        track_ring[tile_wr] <= 9'(lfsr[15:0] % {7'd0, tc_lrows});
+        tile_wr <= tile_wr + 2'd1;
+      end
+      if (prs_lut_wr_push) begin
+        if (write_row == track_ring[write_tile]) begin
+          data_ring[write_tile] <= prs_dec_lr_data;
+        end
+        if (write_last) begin
+          write_tile <= write_tile + 2'd1;
+          write_row  <= 9'd0;
+        end else begin
+          write_row <= write_row + 9'd1;
+        end
+      end
+      valid_s2 <= prs_lut_rd_valid_s1;
+      if (prs_lut_rd_valid_s1) begin
+        tracked_s2 <= (read_row == track_ring[read_tile]);
+        tile_s2    <= read_tile;
+        quarter_s2 <= read_quarter;
+        if (!read_last_row) begin
+          read_row <= read_row + 9'd1;
+        end else begin
+          read_row <= 9'd0;
+          if (!read_last_quarter) begin
+            read_quarter <= read_quarter + 2'd1;
+          end else begin
+            read_quarter <= 2'd0;
+            if (!read_last_pass) begin
+              read_pass <= read_pass + 4'd1;
+            end else begin
+              read_pass <= 4'd0;
+              read_tile <= read_tile + 2'd1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  wire [USED_W-1:0] tracked_quarter = data_ring[tile_s2][USED_W*quarter_s2+:USED_W];
+
+  // ORDER
+  // Lane rows are written in order into alternate halves, and every token
+  // pass reads each quarter of each lane row once, in order.
+  tilebuf_write_order :
+  assert property (@(posedge clk) disable iff (!rst_n || prs_seq_flush)
+                   prs_lut_wr_push |-> prs_lut_wr_row == write_row[7:0] &&
+                   prs_lut_wr_half == write_tile[0] && write_tile != tile_wr);
+  tilebuf_read_order :
+  assert property (@(posedge clk) disable iff (!rst_n || prs_seq_flush)
+                   prs_lut_rd_valid_s1 |-> prs_lut_rd_row_s1 == read_row[7:0] &&
+                   prs_lut_rd_half_s1 == read_tile[0] && read_tile != tile_wr);
+  tilebuf_read_quarter :
+  assert property (@(posedge clk) disable iff (!rst_n || prs_seq_flush)
+                   valid_s2 |-> prs_lut_quarter_s2 == quarter_s2);
+  tilebuf_tracked_row :
+  assert property (@(posedge clk) disable iff (!rst_n || prs_seq_flush)
+                   valid_s2 && tracked_s2 |-> prs_lut_used_s2 == tracked_quarter);
+
+endmodule
+/* verilator lint_on DECLFILENAME */
+
+bind prs_lut prs_lut_tilebuf_order_chk #(
+    .LANES(LANES)
+) u_prs_lut_tilebuf_order_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .prs_seq_flush       (prs_seq_flush),
+    .prs_seq_tc_lut_valid(prs_seq_tc_lut_valid),
+    .prs_lut_tc_ready    (prs_lut_tc_ready),
+    .prs_seq_tc_lut      (prs_seq_tc_lut),
+    .prs_lut_wr_push     (prs_lut_wr_push),
+    .prs_lut_wr_half     (prs_lut_wr_half),
+    .prs_lut_wr_row      (prs_lut_wr_row),
+    .prs_dec_lr_data     (prs_dec_lr_data),
+    .prs_lut_rd_valid_s1 (prs_lut_rd_valid_s1),
+    .prs_lut_rd_half_s1  (prs_lut_rd_half_s1),
+    .prs_lut_rd_row_s1   (prs_lut_rd_row_s1),
+    .prs_lut_quarter_s2  (prs_lut_quarter_s2),
+    .prs_lut_used_s2     (prs_lut_used_s2)
+);

@@ -66,20 +66,14 @@ module prs_dec_beat_buf #(
   genvar e;
   generate
     for (e = 0; e < DEPTH; e = e + 1) begin : g_entry
-      wire gclk;
-      reg [WIDTH-1:0] data_q;
-
-      prs_clk_gate u_gate (
+      prs_gated_reg #(
+          .WIDTH(WIDTH)
+      ) u_data (
           .clk (clk),
-          .en  ((wr_ptr == e[0]) && (count != FULL)),
-          .gclk(gclk)
+          .load((wr_ptr == e[0]) && (count != FULL)),
+          .d   (in_data),
+          .q   (entry[e])
       );
-
-      always @(posedge gclk) begin
-        data_q <= in_data;
-      end
-
-      assign entry[e] = data_q;
     end
   endgenerate
 

@@ -276,18 +276,16 @@ module prs_dec_gearbox #(
   // SKID
   // The free skid loads the placed lanes on every cycle, so its clock enable
   // comes from registers only.
-  wire skid_clk;
-  reg [SUB_LANES-1:0] skid;
+  wire [SUB_LANES-1:0] skid;
 
-  prs_clk_gate u_skid_gate (
+  prs_gated_reg #(
+      .WIDTH(SUB_LANES)
+  ) u_skid (
       .clk (clk),
-      .en  (!skid_valid),
-      .gclk(skid_clk)
+      .load(!skid_valid),
+      .d   (lanes),
+      .q   (skid)
   );
-
-  always @(posedge skid_clk) begin
-    skid <= lanes;
-  end
 
   // LANE ROW
   // Sub-rows after the first are written only while the row is not offered,
@@ -295,26 +293,27 @@ module prs_dec_gearbox #(
   genvar s;
   generate
     for (s = 0; s < SUBS; s = s + 1) begin : g_sub
-      reg [SUB_LANES-1:0] part;
+      wire [SUB_LANES-1:0] part;
 
       if (s == 0) begin : g_first
+        reg [SUB_LANES-1:0] first_part;
+
         always @(posedge clk) begin
           if (from_skid || (first_fire && !to_skid)) begin
-            part <= skid_valid ? skid : lanes;
+            first_part <= skid_valid ? skid : lanes;
           end
         end
+
+        assign part = first_part;
       end else begin : g_rest
-        wire gclk;
-
-        prs_clk_gate u_gate (
+        prs_gated_reg #(
+            .WIDTH(SUB_LANES)
+        ) u_part (
             .clk (clk),
-            .en  (fire && (sub_index == s[1:0])),
-            .gclk(gclk)
+            .load(fire && (sub_index == s[1:0])),
+            .d   (lanes),
+            .q   (part)
         );
-
-        always @(posedge gclk) begin
-          part <= lanes;
-        end
       end
 
       assign lr_data[SUB_LANES*s+:SUB_LANES] = part;

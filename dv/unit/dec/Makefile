@@ -17,6 +17,7 @@ FILE_LISTS = rtl/common/files.f rtl/dec/files.f dv/checkers/dec.f
 VERILOG_INCLUDE_DIRS = $(SOURCES)/rtl/include
 VERILOG_SOURCES = $(addprefix $(SOURCES)/,$(shell cd $(REPO) && cat $(FILE_LISTS)))
 
+EXTRA_ARGS += $(SOURCES)/rtl/lint_waivers.vlt
 EXTRA_ARGS += --assert --x-assign unique --x-initial unique -GBUILD_R=$(BUILD_R) -GLANES=$(LANES)
 EXTRA_ARGS += --output-split 5000 --output-split-cfuncs 2000
 COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
