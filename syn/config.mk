@@ -40,3 +40,8 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# TIMING REPAIR
+# Hold is repaired with estimated wires, and routed wires shift short paths
+# by a few picoseconds, so the repair keeps this margin in picoseconds.
+export HOLD_SLACK_MARGIN = 20

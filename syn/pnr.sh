@@ -73,7 +73,7 @@ for section in '^instances [0-9]+$' '^macros [0-9]+$' \
   grep -Eq "$section" timing.rpt || fail "timing report has no line matching '$section'"
 done
 [ ! -s check_setup.rpt ] || fail "constraint check found problems (check_setup.rpt)"
-area=$(sed -nE 's/^Design area ([0-9.]+) u\^2.*/\1/p' "$logs/6_report.log" | tail -1)
+area=$(sed -nE 's/^Design area ([0-9.]+) um\^2.*/\1/p' "$logs/6_report.log" | tail -1)
 [ -n "$area" ] || fail "no design area in 6_report.log"
 
 # RESULT
