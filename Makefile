@@ -74,11 +74,11 @@ $(ELAB_TARGETS): elab-%:
 # Every step shares one job pool. A top-level suite waits for its model, and
 # the unit steps take the slots that the models' serial Verilator passes leave
 # free. -k lets the other steps finish after a failure, so that one run
-# reports every failure.
+# reports every failure. The proofs of make formal run in the same pool.
 test:
 	@$(MAKE) --no-print-directory $(PARALLEL) -k -O test-all
 
-test-all: test-top test-top-l24 test-unit test-model test-mutants
+test-all: test-top test-top-l24 test-unit test-model test-mutants formal
 
 test-model:
 	cd dv && $(PYTHON) -m pytest -q model
@@ -109,7 +109,7 @@ unit-dec-l24:
 
 # Top-level suites. Each model is built once in build/tb/r<build>_l<lanes>,
 # then its tests run in parallel.
-TOP_BUILD := $(CURDIR)/build/tb
+TOP_BUILD := $(CURDIR)/build/$(if $(filter 1,$(RTL_COVERAGE)),coverage/tb,tb)
 
 # The 24-lane layout configuration runs a subset on the same model and images
 L24_TESTS := test_gemv_two_bit_2048 test_k_range test_n_range test_five_trit test_three_of_four \
@@ -207,6 +207,15 @@ test-mutants: $(addprefix mutant-,$(MUTANT_IDS) $(MUTANT_TOP_IDS))
 	$(PYTHON) dv/mutants/run.py --report --rows $(MUTANT_IDS) $(MUTANT_TOP_IDS) --work $(MUTANT_WORK)
 
 # LINE, BRANCH AND COVER-PROPERTY COVERAGE
+# make test RTL_COVERAGE=1 builds every simulator with coverage counters, the
+# top-level models in build/coverage/tb, and every simulation writes its data
+# file. make coverage then reports that run without simulating again.
+RTL_COVERAGE ?= 0
+ifeq ($(RTL_COVERAGE),1)
+$(UNIT_TARGETS) $(UNIT_VARIANTS): export COMPILE_ARGS := --coverage-line --coverage-user -Wno-SIDEEFFECT
+$(UNIT_TARGETS) $(UNIT_VARIANTS): export SIM_ARGS := +verilator+coverage+file+$$(SIM_BUILD)/coverage.dat
+endif
+
 coverage:
 	$(PYTHON) dv/coverage_report.py
 
@@ -219,10 +228,13 @@ model:
 	syn/model.sh
 
 # FORMAL PROOFS
-formal:
-	@for dir in $(sort $(dir $(wildcard formal/*/Makefile))); do \
-	  $(MAKE) -C $$dir || exit 1; \
-	done
+# Every proof task of every folder shares the job pool.
+FORMAL_DIRS := $(notdir $(patsubst %/Makefile,%,$(wildcard formal/*/Makefile)))
+.PHONY: $(addprefix formal-,$(FORMAL_DIRS))
+formal: $(addprefix formal-,$(FORMAL_DIRS))
+
+$(addprefix formal-,$(FORMAL_DIRS)): formal-%:
+	+@echo "formal: formal/$*" && $(MAKE) --no-print-directory -C formal/$*
 
 # PLANTED TEST BUGS, EVERY ROW, AND THE EQUIVALENCE PROOFS
 mutants:

@@ -107,115 +107,731 @@ Test plan
        trit +1, the bound checkers ``prs_*_bound_chk`` on every accumulator
        and partial sum (limits in the microarchitecture note, "Accumulator
        bounds"),
-       ``make formal`` (no weight beat lost, duplicated or reordered, bounded),
-       ``make model`` (reorder and tile buffer protocols)
+       ``make formal`` (no weight beat lost, duplicated or reordered,
+       unbounded), ``make model`` (reorder and tile buffer protocols)
 
-Coverage
---------
+Weight fetch proof
+------------------
 
-``make coverage`` builds the top-level suite (``dv/tb``, build D, ``LANES`` =
-96) and every unit testbench under ``dv/unit`` with Verilator line, branch and
-user coverage, runs them in their own build folders (``dv/tb/sim_build_cov``
-and ``build/coverage``), and merges the data with ``verilator_coverage``. Only
-files under ``rtl/`` count. A line or branch counts as covered when it was hit
-at least once in any test, with all instances of a module merged. Continuous
-assignments carry no Verilator line point, so ``prs_top.v``, ``prs_act.v`` and
-``prs_lut.v`` have no figure of their own.
+``make formal`` proves on the RTL that the weight fetch loses, duplicates and
+reorders no beat. The harness (``formal/wf``) builds ``prs_wf`` with two IDs,
+four reorder slots, two-beat bursts and at most two bursts in flight, so a slot
+is used again every fourth burst, and with a data path two bits wide. It is
+read with ``PRS_FORMAL`` defined, so each ``prs_gated_reg`` is a flop with an
+enable and each bank RAM returns a free value on every cycle without a read.
 
-The target fails when lines or branches are below 90%, when a data file or a
-test result is missing, when a line of the database cannot be parsed, when a
-test fails outside the known-issues list, or when a cover property of the
-checkers is not hit. Exclusions are kept in ``dv/coverage_waivers.txt``, one
-per line with its reason, and a waiver that matches no point also fails. The
-file is empty so far.
+The read port is a free responder: each ID returns its bursts in order with
+the lengths requested, beats of the two IDs interleave freely and RRESP is
+free. Jobs have free addresses and 1 to 7 beats, the decoder's ready is free,
+and a flush comes only while the weight fetch is idle during a flush request.
 
-We have not completed a run yet. The first run was stopped after 25 of the 40
-top-level tests, because an RTL edit made the next test rebuild the model. The
-figures below come from those 25 tests alone, without the unit testbenches, so
-they are a lower bound and not a sign-off result. The script now fails a run in
-which the model is rebuilt.
-
-.. list-table:: ``make coverage``, 25 of 40 top-level tests, no unit testbench
-   :header-rows: 1
-
-   * - Unit
-     - Lines
-     - Branches
-   * - ``rtl/act``
-     - 595/657 (90.6%)
-     - 142/142 (100%)
-   * - ``rtl/common``
-     - 31/37 (83.8%)
-     - 16/16 (100%)
-   * - ``rtl/dec``
-     - 585/601 (97.3%)
-     - 155/168 (92.3%)
-   * - ``rtl/dq``
-     - 546/548 (99.6%)
-     - 193/194 (99.5%)
-   * - ``rtl/lut``
-     - 301/323 (93.2%)
-     - 102/106 (96.2%)
-   * - ``rtl/seq``
-     - 594/637 (93.2%)
-     - 187/194 (96.4%)
-   * - ``rtl/tbl``
-     - 243/245 (99.2%)
-     - 26/26 (100%)
-   * - ``rtl/wf``
-     - 162/162 (100%)
-     - 48/48 (100%)
-   * - Total
-     - 3057/3210 (95.2%)
-     - 869/894 (97.2%)
-
-The largest uncovered areas in that data, and the tests that would reach them:
-
-- ``prs_act_inv_rom.v``: most entries of the reciprocal table are never read.
-  A test that sweeps the absmax over every exponent and mantissa range would
-  read them.
-- ``prs_seq_check.v`` (lines 136 to 177): the priority chain of descriptor
-  checks after the first failing field. A test with two or more bad fields in
-  one descriptor, for each pair in the chain, would reach it.
-- ``prs_dec_meta.v``, ``prs_dec.v``: residual and offset paths used only in
-  build R. The ``dec`` testbench builds R and was not part of this data.
-- ``prs_lut_ctrl.v`` (lines 209 to 211 and 267 to 268) and ``prs_seq_done.v``
-  (lines 188 to 192): not reached by these tests. We have not yet read which
-  case each branch handles.
-- Functions evaluated only at elaboration (``clog2`` in ``prs_fifo.v``,
-  ``operands_at`` in ``prs_lut_tree.v``, ``holds_entry`` in
-  ``prs_dec_meta.v``) count as uncovered lines because Verilator folds them to
-  constants. They are candidates for the waiver file and are not waived yet.
-
-The checkers declare six cover properties. Every one was hit in the 25 tests:
+Two beats are tagged at arbitrary read requests, the first no later in
+request order than the second. They carry the data 1 and 2 and every other
+beat carries 0. The properties are checked on the beat stream, and each is
+also a concurrent assertion of ``prs_wf_chk``, which follows two beat
+positions drawn at random through every unit and top-level run:
 
 .. list-table::
    :header-rows: 1
 
-   * - Cover property
-     - Checker
-     - Hits
-   * - ``c_error_response``
-     - ``prs_dq_chk``
-     - 42
-   * - ``c_pair_stall``
-     - ``prs_dq_chk``
-     - 12
-   * - ``c_packed_table``
-     - ``prs_tbl_chk``
-     - 68
-   * - ``c_unpacked_table``
-     - ``prs_tbl_chk``
-     - 315
-   * - ``c_both_banks_held``
-     - ``prs_tbl_chk``
-     - 34149
-   * - ``c_free``
-     - ``prs_tbl_chk``
-     - 96
+   * - Property
+     - Holds that
+     - In ``prs_wf_chk``
+   * - ``a_first_once``
+     - data 1 leaves only while the first tagged beat is accepted and has not
+       left
+     - ``a_first_once``, ``a_nothing_unaccepted``
+   * - ``a_second_once``
+     - the same for the second tagged beat
+     - ``a_second_once``
+   * - ``a_request_order``
+     - the second tagged beat leaves only after the first
+     - ``a_request_order``
+   * - ``a_no_mixed_beat``
+     - no beat leaves with data 3
+     - the data compare of ``a_first_once`` and ``a_second_once``
+   * - ``a_error_with_beat``
+     - a tagged beat leaves with its own error bit
+     - the RRESP compare of ``a_first_once`` and ``a_second_once``
 
-No test plan with its own list of cover points exists yet, so these six are
-the only cover points measured.
+Because the pair is arbitrary, these hold for every pair of beats. A lost beat
+shows up as a later beat leaving first, a duplicate as a tag leaving twice,
+and a beat that was never accepted as a tag leaving before its R handshake,
+including a free RAM value read off its cycle. A beat that never leaves
+because the weight fetch stalls is not caught, since these are safety
+properties, and liveness is left to the testbenches' cycle watchdogs.
+
+The proof is k-induction at depth 3 (``smtbmc yices``). Invariants of the
+reorder buffer, the output queue and the tags (``prs_wf_rob_invariants.svh``
+and the queue section of ``prs_wf_formal.sv``) make the properties
+inductive, and each invariant is proved in the same run. They are written for
+these parameters only. The harness reads the arrays of ``prs_wf_rob`` and
+the words of ``prs_ram_sp`` through bound views (``prs_wf_views.sv``),
+because the tool cannot name a memory across the hierarchy. PDR (``abc
+pdr``) on earlier forms of this harness without the invariants proved no
+property in runs of 3 to 10 minutes, so the invariants are written out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Result
+     - Time
+   * - ``prove``
+     - ``smtbmc yices``, k-induction, depth 3
+     - pass, unbounded
+     - 58 s
+   * - ``cover``
+     - ``smtbmc yices``, depth 30
+     - ``c_reused_slot_drained`` reached at step 19: the second tagged beat
+       leaves from a slot that held an earlier burst
+     - 94 s
+
+The times were measured with ``make -C formal/wf`` on the shared machine
+while other jobs ran. A later run of ``prove`` on the same files took 144 s
+at a load average between 20 and 29 on eight cores. Each task stops at
+600 s, and a failed induction step, an undecided result or the time limit
+makes sby exit non-zero, which fails the target.
+
+As a check that the proof can fail, three faults were planted in copies of
+the tree. They are not rows of the planted test bug table.
+
+- The drain reads a beat one place early (``<=`` for ``<`` in
+  ``prs_wf_drain_arrived``). A bounded run to depth 20 with the invariants
+  removed from the harness fails ``a_request_order`` and ``a_second_once``
+  at step 7.
+- The output queue's free entry loads on every cycle (``PRELOAD`` 2 in
+  ``prs_wf_out``). A bounded run to depth 20 fails ``a_no_mixed_beat`` at
+  step 14.
+- The skid match is tied low, so the drain can read a beat still in a skid.
+  The induction step fails on ``i_skid_live``.
+
+The early drain read was also planted in a copy for the weight fetch unit
+testbench. With ``prs_wf_rob_chk`` left out of the copy's checker list, so
+that its own assertions do not stop the run first, ``a_nothing_unaccepted``
+of ``prs_wf_chk`` fails in the first test at 21 ns.
+
+``make model`` (rumur 2025.02.02) was run again after these changes. The
+reorder model explored 261,120 states and the tile buffer model 16,033
+states, both without error, in about 10 s each. The models describe the
+protocols and were not changed.
+
+Decoder and gearbox proofs
+--------------------------
+
+``make formal`` also checks that the decoder's gearbox hands every accepted
+weight group to the array in stream order, none lost or duplicated, across a
+packing change. The decoder's gated registers (input buffer entries, metadata
+buffers, the gearbox skid and the sub-rows after the first) are built on
+``prs_gated_reg``, so with ``PRS_FORMAL`` defined the proof sees one clock and
+flops with enables. The simulation build is unchanged cycle for cycle.
+
+We split the decoder in two harnesses in ``formal/dec``, because a bounded
+run of one harness over the whole decoder, checking lane rows, took more than
+a minute per step from step 8. The first drives
+``prs_dec`` and checks each push into the gearbox, the second drives
+``prs_dec_gearbox`` alone with pushes of the same form and checks the lane
+rows. What the gearbox harness assumes about its pushes is exactly what the
+decoder harness asserts:
+
+- a push comes only while the gearbox is ready,
+- every push but the last of a tile carries a full sub-beat of its packing
+  (64, 80 or 96 groups divided by the sub-beats of a beat),
+- the first push of a tile carries its groups per row, packed flag and rows,
+- the two tagged groups sit at their stream positions among the counted
+  groups, and no other counted group carries a tag.
+
+Both harnesses draw tiles of 1 to 4 rows and 1 to 96 groups per row in any
+packing, and the decoder harness adds zero or one scale beat per tile. Up to
+seven tiles follow each other after reset. Valid and ready are free on every
+stream, a held command or beat stays unchanged, and there is no flush. The
+decoder harness builds its own legal beats, in which every group is four zero
+trits except two tagged groups at arbitrary tile, row and group positions,
+the first strictly before the second in stream order. The first tag has +1 as
+its first trit and the second -1. The gearbox harness feeds free values into
+the lanes past the pushed count.
+
+Only the first trit of each group is observed, so the bit-level model keeps
+two of the eight bits of each group in the queue, the skid and the sub-rows.
+The decoder's width stays at 512-bit beats and 96 or 24 lanes. The decoder
+is built as build D, so offset and residual beats are not part of the proof.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Holds that
+   * - ``a_tag1_placed``, ``a_tag2_placed``
+     - at every lane row taken, the lanes showing a tag are exactly the lane
+       of that tag's group (row r at lane row r, or r / 3 in lane third
+       r mod 3 when a row has 32 groups or fewer), and none outside it
+   * - ``a_tag_order``
+     - the second tag never leaves before the first
+   * - ``a_row_from_tile``, ``a_row_tile_end``
+     - a lane row belongs to a pushed tile, and its tile-end flag is set on
+       the tile's last lane row only
+   * - ``a_push_ready``, ``a_push_count``, ``a_push_first``,
+       ``a_push_shape``, ``a_push_tags``
+     - the push rules above, on the decoder
+   * - ``a_status_clean``
+     - no tile of the legal stream reports an error
+
+Because the tagged positions are arbitrary, a group that is lost, doubled or
+moved shows up as a tag in a wrong lane or a missing tag for some choice of
+positions. A group that never leaves because the decoder stalls is not
+caught, since these are safety properties.
+
+The same checks run in simulation in ``prs_dec_chk``. Each tile draws two
+positions from an LFSR, records the groups there while their beat waits at
+the head of the input buffer, decoded from the packing rules in the checker,
+and compares them with the lane rows (``symbol_first_placed``,
+``symbol_second_placed``, ``symbol_order``). The groups are recorded at the
+head rather than when the beat is taken, because with 24 lanes a lane row can
+leave before the last sub-beat of its beat.
+
+Results
+~~~~~~~
+
+None of these proofs is unbounded. PDR (``abc pdr``) on the gearbox harness
+was stopped at frame 8 after 212 s, and on a first harness over the whole
+decoder at frame 8 after four minutes, both without a result. In the decoder
+harnesses each step of bounded model checking (``abc bmc3``) takes about ten
+times the one before once groups reach the gearbox, so we chose the depths
+below from the measured step times to keep each task near five minutes on the
+shared machine. The decoder harness at 24 lanes was not run past step 8.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task (``make -C formal/dec``)
+     - LANES
+     - Depth
+     - Result
+     - Time
+   * - ``front_bmc_l96``
+     - 96
+     - 7
+     - pass
+     - 146 s
+   * - ``front_bmc_l24``
+     - 24
+     - 8
+     - pass
+     - 85 s
+   * - ``gearbox_bmc_l96``
+     - 96
+     - 6
+     - pass
+     - 65 s
+   * - ``gearbox_bmc_l24``
+     - 24
+     - 8
+     - pass
+     - 61 s
+
+A run to depth n checks steps 0 to n - 1. The depths do not cover a full
+cycle of the gearbox, which we take as a full queue of ``2 * LANES`` groups,
+a lane row waiting in the skid and a third tile whose shape reuses the first
+shape slot. The cover runs (``cover_l96`` and ``cover_l24``, ``smtbmc
+yices``) reach these at the steps below, and only the starred ones lie
+within the depth of the table above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover
+     - Gearbox, 96 lanes
+     - Gearbox, 24 lanes
+     - Decoder, 96 lanes
+     - Decoder, 24 lanes
+   * - tags on both sides of a packing change
+     - 5 *
+     - 11
+     - 7
+     - 7 *
+   * - full gearbox queue
+     - 5 *
+     - 5 *
+     -
+     -
+   * - lane row in the skid
+     - 5 *
+     - 8
+     -
+     -
+   * - both tags in one lane row
+     - 4 *
+     - 7 *
+     -
+     -
+   * - third tile (gearbox shape slot or tile command reused)
+     - 6
+     - 15
+     - 9
+     - 11
+   * - full input buffer
+     -
+     -
+     - 10
+     - 7 *
+
+So at 96 lanes the gearbox run includes a packing change between the tags, a
+full queue and the skid, but not the third tile. The decoder run at 24 lanes
+includes a full input buffer and a packing change between the tags, and the
+one at 96 lanes only the first pushes of the first tiles. A gearbox run at
+96 lanes to depth 7 was stopped after 12 minutes in step 6, and a decoder
+run at 96 lanes to depth 8 after 7 minutes in step 7. The third tile, and
+with it a full reuse cycle, lies beyond every decoder and gearbox run, so
+those parts are checked in full only by the simulation assertions above.
+
+Tile buffer proof
+-----------------
+
+The tile buffer proof (``formal/tilebuf``) checks that each lane row of a
+tile reaches the array exactly once per token pass and in order, with the
+replay for batch above 1 and the quarter passes at 24 lanes. The harness
+builds ``prs_lut_ctrl`` with ``prs_lut_tilebuf``, because the pass order is
+set by the control. The write queue is a ``prs_gated_fifo``, so
+``PRS_FORMAL`` gives it a single clock. The bank RAMs are replaced by a model
+in the harness (``prs_ram_sp_formal.v``) whose read data is defined only in
+the cycle after a read and is a free value on every other cycle.
+
+The lane row is cut to three bits per quarter and the lane row index to
+three bits, so a half holds up to eight lane rows. Tiles have 1 to 3 lane
+rows and batch 1 or 2, in full slices of one row per lane row with row
+scales. The fields that steer only the accumulators and the spans are fixed.
+Lane rows, table completions and credits are free, with at most one table in
+the spare copy and never more than 16 credits. The control is built without
+correction entries, as in build D, and there is no flush. One lane row at an
+arbitrary tile and row holds the value q + 1 in quarter q, and every other
+lane row holds zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Holds that
+   * - ``a_read_data``
+     - every read at s2 returns the tagged value of its quarter exactly when
+       it is the tagged row, in the order tile, token pass, quarter, lane row
+   * - ``a_read_quarter``
+     - the quarter at s2 is the one that order expects
+   * - ``a_read_written``
+     - no lane row is read before the buffer accepted it
+
+A row read twice, skipped, read from the wrong half or quarter, or read from
+a RAM port off its read cycle shows up in ``a_read_data`` for some choice of
+the tagged row. In simulation, ``prs_lut_tilebuf_order_chk`` (bound to
+``prs_lut`` next to the tile buffer's own checker) follows one tracked lane
+row per tile, drawn from an LFSR, with the same order
+(``tilebuf_write_order``, ``tilebuf_read_order``, ``tilebuf_read_quarter``,
+``tilebuf_tracked_row``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task (``make -C formal/tilebuf``)
+     - Quarters
+     - Depth
+     - Result
+     - Time
+   * - ``bmc_q1``
+     - 1
+     - 16
+     - pass
+     - 75 s
+   * - ``bmc_q4``
+     - 4
+     - 26
+     - pass
+     - 262 s
+
+With one quarter the cover run (``cover_q1``) reaches a bank conflict at
+step 6, the tagged row in a replayed pass at step 8 and in the third tile,
+which reuses the first half, at step 12, so depth 16 covers a full reuse
+cycle of the halves. With four quarters (``cover_q4``) the tagged row is read
+in its last quarter of the first token pass at step 25, so depth 26 covers
+the four quarter passes of one token. That cover run was stopped at step 25
+before it reached a replayed pass, so the four-quarter run covers neither a
+replay nor the reuse of a half. PDR (``abc pdr``) on the one-quarter harness
+was stopped after 14 minutes without a result.
+
+The times were measured with ``make -C formal/dec`` and ``make -C
+formal/tilebuf`` on the shared machine at a load average between 9 and 21 on
+eight cores. A failed assertion, an engine error or a time-out makes sby exit
+non-zero, which fails ``make formal``.
+
+As a check that these runs can fail, one fault per harness was planted in a
+copy of the tree. They are not rows of the planted test bug table.
+
+- The gearbox places every lane from the head of its queue, ignoring the
+  lanes a packed lane third skips (``head`` for ``shifted`` in the lane
+  placement). ``gearbox_bmc_l96`` fails ``a_tag1_placed`` at step 4.
+- The decoder pushes a full sub-beat count on the last beat of a tile
+  (``sub_count`` without the ``sub_end`` case). ``front_bmc_l96`` fails
+  ``a_push_count`` at step 6.
+- The tile buffer selects the other bank at s2. ``bmc_q1`` fails at step 7.
+  Sby could not write the trace of this run, so the failed property was not
+  read from it.
+
+The first and third faults were also planted in copies for the unit
+testbenches at 96 lanes. In the decoder testbench ``symbol_first_placed``
+stops ``sweep_two_bit`` at 6,396 ns, and in the array testbench
+``tilebuf_tracked_row`` stops the first test at 440 ns. At 24 lanes the tile
+buffer reads through the quarter select, which the bank fault does not
+touch, and all 22 array tests passed with it.
+
+Coverage
+--------
+
+Coverage is taken from the CI suites themselves, not from a second run.
+``make test RTL_COVERAGE=1`` builds every simulator with Verilator's
+``--coverage-line`` and ``--coverage-user``. Verilator 5.052 has no option of
+its own for branches: line coverage also counts each arm of every ``if`` and
+``?:`` as a branch point, and these are the branch figures below. Toggle
+coverage (``--coverage-toggle``) is not collected. The counters need
+``-Wno-SIDEEFFECT`` too, because a checker function called inside an
+assertion then carries a counter.
+
+With ``RTL_COVERAGE=1`` the top-level models are built in
+``build/coverage/tb`` instead of ``build/tb``, because a model is not rebuilt
+when only its flags change. Each top-level test writes its data beside its
+result and each unit testbench model writes ``coverage.dat`` in its own build
+folder. ``make coverage`` (``dv/coverage_report.py``) reads the data of that
+run without simulating again, merges it per build with every instance of a
+module together, and prints lines and branches per file and per unit of
+``rtl/``. It fails when:
+
+- lines or branches of build D or build R at 96 lanes are below 90 %,
+- a test or unit model of the run left no data file, or a line of the data
+  cannot be parsed,
+- a cover point is hit in neither build and is not listed as known,
+- a waiver matches no point, or a cover point listed as not hit was hit.
+
+Test results are judged by ``make test`` itself. The data sets of each build
+are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Top-level data
+     - Unit testbench models
+   * - D
+     - ``r0_l96``, the whole suite and the reset tests at ``SEEDS``
+     - ``act``, ``dec``, ``dq``, ``lut``, ``tbl`` and ``wf``, 96 lanes,
+       ``BUILD_R`` = 0
+   * - R
+     - ``r1_l96``, ``R96_TESTS``
+     - ``act``, ``cor``, ``dec``, ``dq``, ``lut``, ``tbl`` and ``wf``,
+       96 lanes, ``BUILD_R`` = 1
+
+The weight fetch and the activation unit have no build R logic, so their one
+model counts in both builds. The 24-lane models are reported too, for
+information only. Code of the other build's generate branches and code under
+``PRS_FORMAL`` is not elaborated and has no points.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage_waivers.txt`` holds one exclusion per line with its reason.
+Only code that cannot run in a shipped build is waived. The three functions
+below only size parameters and generate loops, so Verilator folds them at
+elaboration and their bodies never run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Function
+   * - ``prs_fifo.v``
+     - 19 to 28
+     - ``clog2``
+   * - ``prs_dec_meta.v``
+     - 36 to 49
+     - ``holds_entry``
+   * - ``prs_lut_tree.v``
+     - 14 to 40
+     - ``operands_at``, ``layer_count``
+
+The same file lists the cover points known not to be hit in either build,
+each with its reason (``cover <label> <reason>``). A cover property that only
+24 lanes elaborate has no point in either build and must be listed too.
+
+Measured coverage
+~~~~~~~~~~~~~~~~~
+
+We ran the CI suites with ``RTL_COVERAGE=1`` on the tree before the shared
+RAM and clock gate models changed, with this section's checker and report
+added. Its RTL is that of the current tree apart from ``prs_ram_sp``,
+``prs_clk_gate`` and the new ``prs_gated_reg``. On the current tree the first
+six top-level tests of a coverage run (``test_batch_limits``,
+``test_n_32768``, ``test_n_65536``, ``test_target_batch8``,
+``test_target_packing_change`` and ``test_worst_accumulator``) all failed with
+output bytes differing from the model, so its figures would not show what the
+suites reach. The build D data are the whole 96-lane
+suite (69 passed, ``test_target_port_busy`` failed as listed), the reset
+tests at the four ``SEEDS`` and the six unit models. The build R data are the
+38 tests of ``R96_TESTS`` (all passed) and the seven unit models. Every unit
+test passed. The 24-lane models were not run.
+
+.. list-table:: ``make coverage``, lines and branches per unit
+   :header-rows: 1
+
+   * - Unit
+     - Build D lines
+     - Build D branches
+     - Build R lines
+     - Build R branches
+   * - ``rtl/act``
+     - 663/665
+     - 127/128
+     - 663/665
+     - 127/128
+   * - ``rtl/common``
+     - 31/31
+     - 16/16
+     - 31/31
+     - 16/16
+   * - ``rtl/cor``
+     - none
+     - none
+     - 342/342
+     - 131/132
+   * - ``rtl/dec``
+     - 324/333
+     - 163/180
+     - 330/333
+     - 171/180
+   * - ``rtl/dq``
+     - 656/658
+     - 221/226
+     - 673/675
+     - 227/232
+   * - ``rtl/lut``
+     - 344/348
+     - 113/116
+     - 361/365
+     - 114/118
+   * - ``rtl/seq``
+     - 674/674
+     - 199/200
+     - 618/674
+     - 190/200
+   * - ``rtl/tbl``
+     - 243/245
+     - 26/26
+     - 264/266
+     - 30/30
+   * - ``rtl/wf``
+     - 197/197
+     - 42/42
+     - 197/197
+     - 42/42
+   * - Total
+     - 3,132/3,151 (99.4 %)
+     - 907/934 (97.1 %)
+     - 3,479/3,548 (98.1 %)
+     - 1,048/1,078 (97.2 %)
+
+Continuous assignments carry no line point, so ``prs_act.v``,
+``prs_act_rbuf.v`` (24 lanes only) and similar files have no figure of their
+own. The lines not reached in either build, and why:
+
+- ``prs_dec.v`` (build D, lines 230 to 231, 309, 312 to 314 and 452): the
+  offset and residual parts of a stream, which build D never sees because it
+  rejects AFFINE and RESIDUALS with code 0x08.
+- ``prs_seq_check.v`` (build R, lines 140 to 181 and 196 to 197),
+  ``prs_seq_done.v`` (190 to 192) and ``prs_seq_job.v`` (184 to 193): the
+  descriptor checks after BATCH, a descriptor read error, a failed record
+  write, and the slot's record of a descriptor or activation error.
+  ``R96_TESTS`` holds no such test, and build D reaches every one of these
+  lines.
+- ``prs_lut_ctrl.v`` (277 to 278) and ``prs_tbl.v`` (294 to 295): the step
+  to the next quarter pass, which only 24 lanes take.
+- ``prs_lut_ctrl.v`` (213 to 214): an accumulator read of the second word
+  of a write pair still in the pipeline.
+- ``prs_dec_gearbox.v`` (103 to 105): the guard for a lane third past the
+  third or an empty window.
+- ``prs_act_quant.v`` (331 to 332): the zero fill of group positions past
+  the last, a branch that the parameters alone decide.
+- ``prs_dq_fadd.v`` (122) and ``prs_dq_imul.v`` (84): a rounding carry into
+  the next binade in the adder and the integer multiplier.
+
+``build/coverage/uncovered_D.txt`` and ``uncovered_R.txt`` list every line
+and branch not hit.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are cover properties of
+``prs_top_cov`` (``dv/checkers/prs_top_cov.sv``), bound to ``prs_top``. Job
+fields are taken from the completing job's record when its success record is
+acknowledged, error codes when ERR_CODE is set (so 0x31 counts too), and
+reset points from the cycle before ``rst_n`` is first seen low, after the
+first reset of a run. Reordering is judged from the weight port alone: each
+ID keeps the issue order of its bursts, and a beat is reordered when another
+ID holds an older burst. Verilator ignores ``binsof`` and returns 0 from
+``get_coverage()``, so the hits are read from the data files. A point counts
+as hit when either build hits it.
+
+.. list-table:: ``make coverage``, hits of ``prs_top_cov``
+   :header-rows: 1
+
+   * - Cover point
+     - Condition
+     - Build D
+     - Build R
+   * - ``c_pack_two_bit``, ``c_pack_five_trit``, ``c_pack_three_of_four``
+     - a job of that packing completes
+     - 169, 69, 56
+     - 110, 35, 30
+   * - ``c_scale_tensor``, ``c_scale_row``, ``c_scale_group``
+     - a job of that scale mode completes
+     - 60, 179, 55
+     - 48, 68, 59
+   * - ``c_batch_one``, ``c_batch_middle``, ``c_batch_eight``
+     - a job of batch 1, 2 to 7 or 8 completes
+     - 161, 84, 49
+     - 108, 58, 9
+   * - ``c_k_min``, ``c_k_middle``, ``c_k_max``
+     - K = 128, between, 32,768
+     - 41, 207, 46
+     - 26, 139, 10
+   * - ``c_n_min``, ``c_n_middle``, ``c_n_max``
+     - N = 1, between, 65,536
+     - 11, 282, 1
+     - 12, 162, 1
+   * - ``c_error_*`` (0x01 to 0x24, 0x30, 0x31)
+     - ERR_CODE set to that code
+     - every code, 2 to 8 each
+     - 0x20 to 0x24 and 0x30 once each, the rest 0
+   * - ``c_error_w_res_index``, ``c_error_w_res_nan``
+     - codes 0x25 and 0x26, build R only
+     - none
+     - 4, 2
+   * - ``c_reset_idle``
+     - reset with no job and nothing outstanding
+     - 15
+     - 0
+   * - ``c_reset_bursts_out``, ``c_reset_sixteen_bursts``
+     - reset mid-job with weight bursts out, or with 16 out
+     - 9, 8
+     - 2, 2
+   * - ``c_reset_writes_out``, ``c_reset_act_reads``
+     - reset with output writes or activation reads out
+     - 1, 2
+     - 0, 0
+   * - ``c_reset_weight_error``
+     - reset with bursts out after a weight error response
+     - 1
+     - 0
+   * - ``c_reset_error_drain``
+     - reset while the sequencer drains after an error
+     - 0
+     - 0
+   * - ``c_reset_first_access``
+     - a register request while the synchronizer holds the block
+     - 30
+     - 0
+   * - ``c_weight_reordered``, ``c_weight_interleaved``
+     - a weight beat overtakes an older burst, or switches ID mid-burst
+     - 140,711, 130,623
+     - 122,949, 113,046
+   * - ``c_weight_sixteen_out``
+     - 16 weight bursts outstanding
+     - 284,934
+     - 94,757
+   * - ``c_dec_input_full``
+     - the decoder's input buffer holds two beats
+     - 1,961,889
+     - 312,205
+   * - ``c_act_buffer_full``
+     - a quantize read waits for room in the quantize buffer
+     - 0
+     - 0
+   * - ``c_abort_full_buffers``
+     - an activation read error with both buffers full
+     - 0
+     - 0
+   * - ``c_replay``, ``c_replay_eighth_token``
+     - a lane row enters for token 1 or later, or for token 7
+     - 158,541, 16,502
+     - 71,840, 2,919
+
+Four points are not hit and are listed in ``dv/coverage_waivers.txt``:
+
+- ``c_act_buffer_full`` and ``c_abort_full_buffers``.
+  ``test_error_abort_full_buffers`` infers a full quantize buffer from port
+  timing, but the room check of the activation fetch never held a quantize
+  read in it, so its reads were slowed by another limit.
+- ``c_reset_error_drain``. ``test_reset_error_drain`` resets with bursts out
+  after the faulted weight beat (``c_reset_weight_error``), before the
+  sequencer requests its flush.
+- ``c_span_return`` of ``prs_dq_chk``, whose signal is tied low at 96 lanes.
+
+The two buffer points were first defined on the quantize buffer's own count,
+which never fills because every read reserves its room. They were redefined
+after the build D suite had run, so in build D only
+``test_error_abort_full_buffers`` and ``test_reset_error_drain`` ran with the
+present definitions, on a rebuilt model. ``c_reset_weight_error`` was added at
+the same time and comes from those two tests too.
+
+Cost of the counters
+~~~~~~~~~~~~~~~~~~~~
+
+Each pair below ran one test on the 96-lane build D model with counters and
+on one built without them from the same tree, both at once, while other jobs
+kept the machine's load average at 15 to 25 on eight cores. The times are
+cocotb's wall time of the test.
+
+.. list-table:: Simulation time with and without counters
+   :header-rows: 1
+
+   * - Test
+     - Without (s)
+     - With (s)
+     - Ratio
+   * - ``test_target_batch8``
+     - 59.4
+     - 83.1
+     - 1.40
+   * - ``test_error_fields_c``
+     - 138.0
+     - 187.4
+     - 1.36
+   * - ``test_worst_accumulator``
+     - 37.8
+     - 47.9
+     - 1.27
+   * - ``test_k_range``
+     - 7.6
+     - 8.6
+     - 1.13
+   * - ``test_batch``
+     - 3.3
+     - 6.0
+     - 1.79
+   * - The five together
+     - 246.2
+     - 333.0
+     - 1.35
+
+The model with counters took 374 s to build with two jobs from a cold
+compiler cache, and 451 s again after the cover checker changed. The model
+without them took 133 s, probably with objects of other builds in the cache,
+so these three are not a like-for-like build comparison. The build D suite
+with counters took 2,422 s on two jobs. ``make coverage`` reads the data of
+both builds in about 4 s.
+
+We have not run the CI command with ``RTL_COVERAGE=1`` on either eight or
+two cores. If its simulations take about 1.35 times as long, the 15.7-minute
+CI run on eight cores grows by roughly five minutes and the 62.4-minute run
+on two cores by roughly twenty, which is close to the 90-minute limit, so
+``make coverage`` is not part of CI yet. ``make lint elab test`` is unchanged
+while ``RTL_COVERAGE`` is unset.
 
 Planted test bugs
 -----------------

@@ -1,35 +1,65 @@
 import argparse
 import os
 import re
-import signal
-import subprocess
 import sys
 from collections import defaultdict
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
-WORK = ROOT / "build" / "coverage"
-TOP_DIR = ROOT / "dv" / "tb"
-TOP_BUILD = "sim_build_cov"
 WAIVERS = ROOT / "dv" / "coverage_waivers.txt"
-CHECKERS = ROOT / "dv" / "checkers"
 
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
-RUN_TIMEOUT = 3600
-COMPILE_FLAGS = "--coverage-line --coverage-user"
 
-# UNIT TESTBENCH RUNS
-UNIT_RUNS = {
-    "act": [("act", [])],
-    "dec": [("dec_d", ["BUILD_R=0"]), ("dec_r", ["BUILD_R=1"])],
-    "dq": [("dq", [])],
-    "lut": [("lut", [])],
-    "wf": [("wf", [])],
+# DATA OF A COVERAGE RUN
+# make test RTL_COVERAGE=1 leaves one data file per top-level test beside its
+# result, in every results folder of the model, and one per unit testbench
+# model in that model's build folder. The gated builds are those that ship,
+# at 96 lanes. The 24-lane figures are printed for information.
+TOP_MODELS = {
+    "D": ["r0_l96"],
+    "R": ["r1_l96"],
+    "L24": ["r0_l24", "r1_l24"],
 }
 
+# Unit testbench models by build, as the unit Makefiles name their folders.
+# The weight fetch and the activation unit have no build R logic, so their
+# one model counts for both builds. The correction unit exists only in build R.
+UNIT_MODELS = {
+    "D": {
+        "act": ["act/sim_build"],
+        "dec": ["dec/sim_r0"],
+        "dq": ["dq/sim_build_r0_l96"],
+        "lut": ["lut/unit/sim_build"],
+        "tbl": ["tbl/unit_l96_r0/sim_build"],
+        "wf": ["wf/sim_build"],
+        "cor": [],
+    },
+    "R": {
+        "act": ["act/sim_build"],
+        "cor": ["cor/unit_l96/sim_build"],
+        "dec": ["dec/sim_r1"],
+        "dq": ["dq/sim_build_r1_l96"],
+        "lut": ["lut/unit_r1/sim_build"],
+        "tbl": ["tbl/unit_l96_r1/sim_build"],
+        "wf": ["wf/sim_build"],
+    },
+    "L24": {
+        "act": ["act/sim_build_l24"],
+        "cor": ["cor/unit_l24/sim_build"],
+        "dec": ["dec/sim_r0_l24", "dec/sim_r1_l24"],
+        "dq": ["dq/sim_build_r0_l24", "dq/sim_build_r1_l24"],
+        "lut": ["lut/unit_l24/sim_build", "lut/unit_l24_r1/sim_build"],
+        "tbl": ["tbl/unit_l24_r0/sim_build"],
+        "wf": [],
+    },
+}
+GATED = ("D", "R")
+TITLES = {"D": "build D, LANES = 96", "R": "build R, LANES = 96", "L24": "LANES = 24, not gated"}
+
 POINT = re.compile(r"^C '(.*)' (\d+)$")
-WAIVER = re.compile(r"^(\S+)\s+(\d+)(?:-(\d+))?\s+(\S.*)$")
+LINE_WAIVER = re.compile(r"^(rtl/\S+)\s+(\d+)(?:-(\d+))?\s+(\S.*)$")
+COVER_WAIVER = re.compile(r"^cover\s+(\w+)\s+(\S.*)$")
 COVER_DECL = re.compile(r"\b(\w+)\s*:\s*cover\s+property\b")
 
 
@@ -37,112 +67,41 @@ class ReportError(Exception):
     pass
 
 
-def run(command, cwd, env, log):
-    print("coverage: " + " ".join(str(item) for item in command), flush=True)
-    log.parent.mkdir(parents=True, exist_ok=True)
-    with open(log, "w") as handle:
-        process = subprocess.Popen(command, cwd=cwd, env=env, stdout=handle,
-                                   stderr=subprocess.STDOUT, start_new_session=True)
-        try:
-            return process.wait(timeout=RUN_TIMEOUT)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return None
-
-
-def coverage_env(dat=None):
-    env = dict(os.environ)
-    env["COMPILE_ARGS"] = COMPILE_FLAGS
-    env["BUILD_ARGS"] = "-j2"
-    # Every Makefile appends to COMPILE_ARGS, but dq and wf still set the old
-    # PLUSARGS, which makes cocotb drop COCOTB_PLUSARGS. SIM_ARGS reaches every
-    # simulator command line, so the data file is named there.
-    if dat:
-        env["SIM_ARGS"] = f"+verilator+coverage+file+{dat}"
-    return env
-
-
-def top_tests():
-    output = subprocess.run(
-        ["make", "-s", "--no-print-directory", "-C", str(TOP_DIR),
-         "--eval=coverage-tests: ; @echo $(TESTS)", "coverage-tests"],
-        capture_output=True, text=True, check=True).stdout
-    tests = output.split()
-    if not tests:
-        raise ReportError("dv/tb lists no tests")
-    return tests
-
-
-# TOP-LEVEL SUITE
-def run_top(failures):
-    build = TOP_DIR / TOP_BUILD
-    results = build / "results"
-    data = build / "coverage"
-    for folder in (results, data):
-        folder.mkdir(parents=True, exist_ok=True)
-        for path in folder.iterdir():
-            path.unlink()
-
-    status = run(["make", "-C", str(TOP_DIR), f"SIM_BUILD={TOP_BUILD}", f"{TOP_BUILD}/Vtop"],
-                 ROOT, coverage_env(), build / "build.log")
-    if status != 0:
-        failures.append(f"dv/tb: coverage build failed, see {build / 'build.log'}")
+# DATA FILES
+def top_data(top_dir, model, failures):
+    folder = top_dir / model
+    runs = sorted(path for path in folder.glob("results*") if path.is_dir())
+    if not runs:
+        failures.append(f"{folder}: no results folder, run make test RTL_COVERAGE=1 first")
         return []
-
-    built = (build / "Vtop").stat().st_mtime
-    tests = top_tests()
-    dats = []
-    for test in tests:
-        result = f"{TOP_BUILD}/results/{test}.xml"
-        status = run(["make", "--no-print-directory", "-C", str(TOP_DIR), f"SIM_BUILD={TOP_BUILD}",
-                      f"COCOTB_TEST_FILTER=\\.{test}$", f"COCOTB_RESULTS_FILE={result}", result],
-                     ROOT, coverage_env(data / f"{test}.dat"), results / f"{test}.log")
-        if status is None:
-            failures.append(f"dv/tb {test}: timed out after {RUN_TIMEOUT} s")
-        dats.append(data / f"{test}.dat")
-
-    # An RTL edit during the run makes the next test rebuild the model
-    if (build / "Vtop").stat().st_mtime != built:
-        failures.append("dv/tb: the model was rebuilt during the run, so its data mixes two RTL versions")
-
-    merged = subprocess.run(
-        [sys.executable, "merge_results.py", "--known", "known_issues.txt", "--config", "BUILD_R=0", "LANES=96",
-         "--out", str(build / "results.xml"), "--tests", " ".join(tests), "--dir", str(results)],
-        cwd=TOP_DIR, capture_output=True, text=True)
-    print(merged.stdout, end="")
-    if merged.returncode != 0:
-        failures.append("dv/tb: tests failed outside the known-issues list")
-    return dats
+    data = []
+    for run in runs:
+        tests = sorted(path.stem for path in run.glob("*.rc"))
+        if not tests:
+            failures.append(f"{run}: no test ran")
+        for test in tests:
+            dat = run / f"{test}.dat"
+            if dat.is_file():
+                data.append(dat)
+            else:
+                failures.append(f"{dat}: coverage data missing")
+    return data
 
 
-# UNIT TESTBENCHES
-def run_units(failures):
+def unit_data(unit_dir, models, failures):
     benches = sorted(path.parent.name for path in (ROOT / "dv" / "unit").glob("*/Makefile"))
-    dats = []
+    data = []
     for bench in benches:
-        if bench not in UNIT_RUNS:
-            failures.append(f"dv/unit/{bench}: no coverage run is defined for this testbench")
+        if bench not in models:
+            failures.append(f"dv/unit/{bench}: no coverage data is defined for this testbench")
             continue
-        for name, arguments in UNIT_RUNS[bench]:
-            work = WORK / name
-            dat = work / "coverage.dat"
-            result = work / "results.xml"
-            for path in (dat, result):
-                if path.exists():
-                    path.unlink()
-            status = run(["make", "-C", str(ROOT / "dv" / "unit" / bench), "sim",
-                          f"SIM_BUILD={work / 'sim_build'}", f"COCOTB_RESULTS_FILE={result}"] + arguments,
-                         ROOT, coverage_env(dat), work / "run.log")
-            if status is None:
-                failures.append(f"dv/unit/{bench} ({name}): timed out after {RUN_TIMEOUT} s")
-            checked = subprocess.run([sys.executable, str(ROOT / "dv" / "check_results.py"), str(result)],
-                                     capture_output=True, text=True)
-            print(checked.stdout, end="")
-            if checked.returncode != 0:
-                failures.append(f"dv/unit/{bench} ({name}): tests failed, see {work / 'run.log'}")
-            dats.append(dat)
-    return dats
+        for folder in models[bench]:
+            dat = unit_dir / folder / "coverage.dat"
+            if dat.is_file():
+                data.append((bench, dat))
+            else:
+                failures.append(f"{dat}: coverage data missing")
+    return data
 
 
 # COVERAGE DATABASE
@@ -184,69 +143,79 @@ def read_points(path):
     return points
 
 
-def repo_path(name):
-    if not os.path.isabs(name):
-        raise ReportError(f"coverage point file '{name}' is not an absolute path")
-    path = os.path.realpath(name)
-    try:
-        return Path(path).relative_to(ROOT).as_posix()
-    except ValueError:
-        return None
+def repo_path(name, bench, source_root):
+    """Path of a point's source relative to the tree it was built from."""
+    path = Path(os.path.normpath(name if os.path.isabs(name) else bench / name))
+    for base in (source_root, ROOT):
+        try:
+            return path.relative_to(base).as_posix()
+        except ValueError:
+            continue
+    return None
 
 
 def read_waivers():
-    waivers = []
+    lines, covers = [], {}
     with open(WAIVERS) as handle:
         for number, line in enumerate(handle, 1):
             line = line.strip()
             if not line or line.startswith("#"):
                 continue
-            match = WAIVER.match(line)
+            where = f"{WAIVERS.name}:{number}"
+            match = COVER_WAIVER.match(line)
+            if match:
+                covers[match.group(1)] = {"reason": match.group(2), "where": where}
+                continue
+            match = LINE_WAIVER.match(line)
             if not match:
-                raise ReportError(f"{WAIVERS.name}:{number}: expected 'file first[-last] reason'")
+                raise ReportError(f"{where}: expected 'rtl/<file> first[-last] reason' or 'cover <label> reason'")
             first = int(match.group(2))
             last = int(match.group(3) or first)
-            waivers.append({"file": match.group(1), "lines": range(first, last + 1),
-                            "reason": match.group(4), "where": f"{WAIVERS.name}:{number}", "used": 0})
-    return waivers
+            lines.append({"file": match.group(1), "lines": range(first, last + 1), "reason": match.group(4),
+                          "where": where, "used": set()})
+    return lines, covers
 
 
-def waived(waivers, name, line):
+def waived(waivers, name, line, build):
     for waiver in waivers:
         if waiver["file"] == name and line in waiver["lines"]:
-            waiver["used"] += 1
+            waiver["used"].add(build)
             return True
     return False
 
 
-def collect(points, waivers):
+def collect(sources, waivers, build):
+    """Merge the points of every data file, all instances of a module together."""
     lines = defaultdict(int)
     branches = defaultdict(int)
     covers = defaultdict(int)
-    for fields, count in points:
-        name = repo_path(fields["f"])
-        kind = fields["t"]
-        line = int(fields["l"])
-        if kind == "user":
-            label = fields.get("o", "") or fields.get("h", "").rsplit(".", 1)[-1]
-            covers[(name or fields["f"], line, label)] += count
-            continue
-        if name is None or not name.startswith("rtl/") or kind not in ("line", "branch"):
-            continue
-        listed = {line}
-        if fields.get("S"):
-            listed |= parse_lines(fields["S"], f"{name}:{line}")
-        for number in listed:
-            if not waived(waivers, name, number):
-                lines[(name, number)] += count
-        if kind == "branch" and not waived(waivers, name, line):
-            branches[(name, line, fields.get("n", ""), fields.get("o", ""))] += count
+    for dat, bench, source_root in sources:
+        for fields, count in read_points(dat):
+            name = repo_path(fields["f"], bench, source_root)
+            kind = fields["t"]
+            line = int(fields["l"])
+            if kind == "user":
+                label = fields.get("o", "") or fields.get("h", "").rsplit(".", 1)[-1]
+                covers[(name or fields["f"], label)] += count
+                continue
+            if name is None or not name.startswith("rtl/"):
+                continue
+            if kind not in ("line", "branch"):
+                raise ReportError(f"{dat}: unexpected point type '{kind}' at {name}:{line}")
+            listed = {line}
+            if fields.get("S"):
+                listed |= parse_lines(fields["S"], f"{name}:{line}")
+            for number in listed:
+                if not waived(waivers, name, number, build):
+                    lines[(name, number)] += count
+            if kind == "branch" and not waived(waivers, name, line, build):
+                branches[(name, line, fields.get("n", ""), fields.get("o", ""))] += count
     return lines, branches, covers
 
 
 # REPORT
 def percent(hit, total):
-    return 100.0 * hit / total if total else 100.0
+    return 100.0 * hit / total if total else 0.0
 
 
 def tally(counts, key):
@@ -258,13 +227,14 @@ def tally(counts, key):
     return table
 
 
+def figure(hit, total):
+    return f"{hit:5d}/{total:<5d} {percent(hit, total):5.1f}%"
+
+
 def print_table(title, line_table, branch_table):
     print(f"\n{title:44s} {'lines':>17s} {'branches':>17s}")
     for name in sorted(set(line_table) | set(branch_table)):
-        line_hit, line_total = line_table.get(name, (0, 0))
-        branch_hit, branch_total = branch_table.get(name, (0, 0))
-        print(f"{name:44s} {line_hit:5d}/{line_total:<5d} {percent(line_hit, line_total):5.1f}%"
-              f" {branch_hit:5d}/{branch_total:<5d} {percent(branch_hit, branch_total):5.1f}%")
+        print(f"{name:44s} {figure(*line_table.get(name, (0, 0)))} {figure(*branch_table.get(name, (0, 0)))}")
 
 
 def write_uncovered(lines, branches, path):
@@ -287,100 +257,131 @@ def write_uncovered(lines, branches, path):
                 handle.write(f"{name}:{number}:{column} branch {label}\n")
 
 
-def declared_covers():
+def declared_covers(source_root):
     declared = {}
-    for path in sorted(CHECKERS.glob("*.sv")):
+    for path in sorted((source_root / "dv" / "checkers").glob("*.sv")):
         for match in COVER_DECL.finditer(path.read_text()):
-            declared[match.group(1)] = path.relative_to(ROOT).as_posix()
+            declared[match.group(1)] = path.relative_to(source_root).as_posix()
     return declared
 
 
-def report(dats, failures):
-    missing = [dat for dat in dats if not dat.is_file()]
-    for dat in missing:
-        failures.append(f"{dat.relative_to(ROOT)}: coverage data missing")
-    present = [str(dat) for dat in dats if dat.is_file()]
-    if not present:
-        failures.append("no coverage data to merge")
-        return
-
-    merged = WORK / "merged.dat"
-    status = subprocess.run(["verilator_coverage", "--write", str(merged)] + present)
-    if status.returncode != 0:
-        failures.append("verilator_coverage could not merge the data files")
-        return
-    subprocess.run(["verilator_coverage", "--annotate", str(WORK / "annotate"), "--annotate-min", "1",
-                    str(merged)], stdout=subprocess.DEVNULL)
-
-    waivers = read_waivers()
-    lines, branches, covers = collect(read_points(merged), waivers)
-    for waiver in waivers:
-        if not waiver["used"]:
-            failures.append(f"{waiver['where']}: waiver matches no coverage point")
-
+def report_build(build, sources, waivers, work, source_root, failures, summary):
+    gated = build in GATED
+    lines, branches, covers = collect(sources, waivers, build)
+    print(f"\n=== {TITLES[build]}: {len(sources)} data files")
     line_files = tally(lines, lambda name: name)
     branch_files = tally(branches, lambda name: name)
-    unit = lambda name: "/".join(name.split("/")[:2])
     print_table("file", line_files, branch_files)
+    unit = lambda name: "/".join(name.split("/")[:2])
     print_table("unit", tally(lines, unit), tally(branches, unit))
 
     line_hit = sum(count > 0 for count in lines.values())
     branch_hit = sum(count > 0 for count in branches.values())
     line_total, branch_total = len(lines), len(branches)
-    print(f"\n{'total':44s} {line_hit:5d}/{line_total:<5d} {percent(line_hit, line_total):5.1f}%"
-          f" {branch_hit:5d}/{branch_total:<5d} {percent(branch_hit, branch_total):5.1f}%")
-    for waiver in waivers:
-        print(f"waived {waiver['file']} {waiver['lines'].start}-{waiver['lines'].stop - 1}: {waiver['reason']}")
+    print(f"\n{'total':44s} {figure(line_hit, line_total)} {figure(branch_hit, branch_total)}")
 
-    listed = set()
-    for part in (ROOT / "rtl").rglob("*.v"):
-        listed.add(part.relative_to(ROOT).as_posix())
-    for name in sorted(listed - set(line_files)):
-        print(f"no coverage points: {name}")
+    for name in sorted({part.relative_to(source_root).as_posix() for part in (source_root / "rtl").rglob("*.v")}
+                       - set(line_files)):
+        print(f"no line points: {name}")
 
-    write_uncovered(lines, branches, WORK / "uncovered.txt")
-    print(f"uncovered lines and branches: {(WORK / 'uncovered.txt').relative_to(ROOT)}")
+    uncovered = work / f"uncovered_{build}.txt"
+    write_uncovered(lines, branches, uncovered)
+    print(f"uncovered lines and branches: {uncovered}")
+    summary.append((build, line_hit, line_total, branch_hit, branch_total))
 
+    # Cover points, all instances of a checker merged
+    print(f"\ncover points, {TITLES[build]}")
+    hits = defaultdict(int)
+    for (name, label), count in sorted(covers.items()):
+        hits[label] += count
+        print(f"  {label:28s} {count:10d}  {name}")
+    if not gated:
+        return hits
     if not line_total or not branch_total:
-        failures.append("no RTL line or branch points were found")
+        failures.append(f"{build}: no RTL line or branch points were found")
     if percent(line_hit, line_total) < LINE_TARGET:
-        failures.append(f"line coverage {percent(line_hit, line_total):.1f}% is below {LINE_TARGET:.0f}%")
+        failures.append(f"{build}: line coverage {percent(line_hit, line_total):.1f}% is below {LINE_TARGET:.0f}%")
     if percent(branch_hit, branch_total) < BRANCH_TARGET:
-        failures.append(f"branch coverage {percent(branch_hit, branch_total):.1f}% is below {BRANCH_TARGET:.0f}%")
+        failures.append(f"{build}: branch coverage {percent(branch_hit, branch_total):.1f}% "
+                        f"is below {BRANCH_TARGET:.0f}%")
+    return hits
 
-    # Cover properties
-    print("\ncover property")
-    hit_by_label = defaultdict(int)
-    for (name, number, label), count in sorted(covers.items()):
-        hit_by_label[label] += count
-        print(f"  {label:28s} {name}:{number} {count}")
-    for label, checker in declared_covers().items():
-        if label not in hit_by_label:
-            failures.append(f"{checker}: cover property {label} has no coverage point")
-        elif hit_by_label[label] == 0:
-            failures.append(f"{checker}: cover property {label} was never hit")
+
+def judge_covers(hits, known, declared, failures):
+    """A cover point counts as hit when either gated build hit it."""
+    print("\ncover points of both builds")
+    for label, count in sorted(hits.items()):
+        listing = known.get(label)
+        if count == 0 and listing:
+            print(f"  {label:28s} not hit, known: {listing['reason']}")
+        elif count == 0:
+            print(f"  {label:28s} not hit")
+            failures.append(f"cover point {label} was never hit")
+        elif listing:
+            failures.append(f"{listing['where']}: {label} is listed as not hit but was hit {count} times")
+    # A cover property elaborated only at 24 lanes has no point in either
+    # gated build, so it must be listed too.
+    for label, listing in sorted(known.items()):
+        if label not in declared:
+            failures.append(f"{listing['where']}: {label} is listed but no checker declares it")
+    for label, checker in sorted(declared.items()):
+        if label in hits:
+            continue
+        if label in known:
+            print(f"  {label:28s} no point, known: {known[label]['reason']}")
+        else:
+            failures.append(f"{checker}: cover property {label} has no point in either build")
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Line, branch and cover-property coverage of the RTL.")
-    parser.add_argument("--report-only", action="store_true",
-                        help="merge and report the data of the last run without simulating")
+    parser = argparse.ArgumentParser(description="Line, branch and cover-point coverage of a make test RTL_COVERAGE=1 run.")
+    parser.add_argument("--top-dir", type=Path, default=ROOT / "build" / "coverage" / "tb",
+                        help="folder of the top-level models built with RTL_COVERAGE=1")
+    parser.add_argument("--unit-dir", type=Path, default=ROOT / "build",
+                        help="folder holding the unit testbench builds")
+    parser.add_argument("--source-root", type=Path, default=ROOT,
+                        help="tree the models were built from, when it is a copy")
+    parser.add_argument("--work", type=Path, default=ROOT / "build" / "coverage")
     args = parser.parse_args()
 
-    WORK.mkdir(parents=True, exist_ok=True)
+    args.work.mkdir(parents=True, exist_ok=True)
+    source_root = args.source_root.resolve()
     failures = []
+    summary = []
     try:
-        if args.report_only:
-            tests = top_tests()
-            dats = [TOP_DIR / TOP_BUILD / "coverage" / f"{test}.dat" for test in tests]
-            dats += [WORK / name / "coverage.dat"
-                     for runs in UNIT_RUNS.values() for name, _ in runs]
-        else:
-            dats = run_top(failures) + run_units(failures)
-        report(dats, failures)
-    except (ReportError, OSError, subprocess.CalledProcessError) as error:
+        waivers, known = read_waivers()
+        hits = defaultdict(int)
+        for build in list(GATED) + ["L24"]:
+            build_failures = failures if build in GATED else []
+            sources = []
+            for model in TOP_MODELS[build]:
+                for dat in top_data(args.top_dir, model, build_failures):
+                    sources.append((dat, source_root / "dv" / "tb", source_root))
+            for bench, dat in unit_data(args.unit_dir, UNIT_MODELS[build], build_failures):
+                sources.append((dat, source_root / "dv" / "unit" / bench, source_root))
+            for missing in build_failures if build not in GATED else []:
+                print(f"{TITLES[build]}: left out: {missing}")
+            if sources:
+                build_hits = report_build(build, sources, waivers, args.work, source_root, failures, summary)
+                if build in GATED:
+                    for label, count in build_hits.items():
+                        hits[label] += count
+
+        print()
+        for waiver in waivers:
+            used = ", ".join(sorted(waiver["used"] & set(GATED))) or "no gated build"
+            print(f"waived {waiver['file']} {waiver['lines'].start}-{waiver['lines'].stop - 1} ({used}): "
+                  f"{waiver['reason']}")
+            if not waiver["used"] & set(GATED):
+                failures.append(f"{waiver['where']}: waiver matches no line point of a gated build")
+        judge_covers(hits, known, declared_covers(source_root), failures)
+    except (ReportError, OSError) as error:
         failures.append(str(error))
 
+    print()
+    for build, line_hit, line_total, branch_hit, branch_total in summary:
+        print(f"{TITLES[build]:28s} lines {percent(line_hit, line_total):5.1f}% ({line_hit}/{line_total}), "
+              f"branches {percent(branch_hit, branch_total):5.1f}% ({branch_hit}/{branch_total})")
     if failures:
         print("\ncoverage: FAIL")
         for failure in failures:

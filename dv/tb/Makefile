@@ -40,6 +40,17 @@ COMPILE_ARGS += --output-split 5000 --output-split-cfuncs 2000
 BUILD_ARGS += $(PARALLEL)
 COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
+# RTL_COVERAGE=1 builds the model with line, branch and cover-property counters,
+# and each test writes its data beside its result. Give such a model its own
+# SIM_BUILD, because a model is not rebuilt when only the flags change.
+RTL_COVERAGE ?= 0
+ifeq ($(RTL_COVERAGE),1)
+# The counters make a checker's function calls look like side effects inside
+# assertions, which Verilator warns about.
+COMPILE_ARGS += --coverage-line --coverage-user -Wno-SIDEEFFECT
+SIM_ARGS += +verilator+coverage+file+$(RESULTS_DIR)/$*.dat
+endif
+
 export PYTHONPATH := $(REPO)/dv/model:$(CURDIR):$(PYTHONPATH)
 export COCOTB_RANDOM_SEED ?= $(SEED)
 export PRS_LONG
