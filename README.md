@@ -71,7 +71,8 @@ The test command, which CI runs on a clean clone after installing the Python
 packages in `dv/requirements.txt`:
 
 ```
-make -j"$(nproc)" lint elab test
+make -j"$(nproc)" lint elab test RTL_COVERAGE=1
+make coverage
 ```
 
 | Target | What it does |
