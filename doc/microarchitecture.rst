@@ -68,6 +68,11 @@ records as ``prs_seq_job_info[2*PRS_JI_W-1:0]`` (slot s in bits
 ``s*PRS_JI_W`` upward, fields in ``prs_cmd.vh``). A slot's record is stable
 from the command that starts the job until the job's completion record is
 written. Units read job fields from it by the slot number of a command.
+The sequencer writes a record only into a slot it has taken for a descriptor
+and not yet loaded, and the slot is released when the completion record's
+write is acknowledged. Its bound checker asserts both (``a_capture_allocated``
+and ``a_record_holds``, which requires the record to hold while the slot is
+loaded).
 
 .. list-table::
    :header-rows: 1
@@ -248,6 +253,15 @@ two such slices. It finishes with a slice before the array releases that
 pass's table bank, because the array consumes its entries, so the builder
 (held back by the two table banks) never overwrites a slice in use.
 
+Each slice is kept as twelve 256-bit chunks in flops, and a chunk loads whole
+on its own gated clock, so the store has no enable muxes. The chunk sums load
+the same way. The four value reads of a row share one select of the pass's
+buffer, and each read then ANDs the bytes with one-hot lines decoded from its
+9-bit index and ORs the results. An index of 384 or more raises no line and
+reads zero. With this store ``make synth UNIT=cor BUILD_R=1`` gives the unit
+54,418 cells at both widths (``LANES`` 24 and 96), of which ``prs_cor_slice``
+takes 26,914.
+
 Correction entries. Entry j (bits ``ACC_W*j`` upward) is the correction of
 lane third j, a two's complement fixed-point value with 9 fraction bits:
 
@@ -265,6 +279,15 @@ tile runs at a third of a lane row per cycle when RESIDUALS is set. It keeps
 offsets and residuals of two tiles, taken from ``prs_dec_of_*`` and
 ``prs_dec_rs_*`` in tile order, and the token sums S from
 ``prs_act_tsum``.
+
+Offsets are stored 32 to a word, even words in one RAM bank and odd words
+in the other, so the three offsets of a lane row, which may straddle two
+words, are read in one cycle. Residuals are stored one decoder beat (seven
+rows) to a word. A read is skipped when its word is the one read last, which
+lets the metadata writes take those cycles. Because the RAM output is valid
+only in the cycle after a read, each word read is copied into flops in that
+cycle, and a skipped read takes its word from the copy. A write to the
+copied word clears its tag.
 
 In the array a lane row claims an entry of an eight-entry queue as it
 enters, and the entry is read into the pipeline four cycles later. At s6 each
@@ -375,11 +398,14 @@ load on every cycle and are read only under their valid.
 
 A burst tag holds the burst's length, its first beat in the token, the token,
 the slot, the pass and the end flags. The address of the burst at the head
-and the size of a token's last beat come from the job record of the head
-tag's slot, through a copy of its fields registered a cycle late. A job
-record holds until the job completes, which is after its last beat. The head
-address starts at the job's base and follows the issue order, going back to
-the token start after a first pass and on by the stride after a second pass.
+and the size of a token's last beat come from copies of the slot's base,
+stride and K, loaded when the slot's command is accepted, so the unit reads
+no record field after the command. A slot takes a new command only once
+every tag of its previous job has left, which ``a_slot_tags_gone`` asserts.
+The head address starts at the job's base and follows the issue order, going
+back to the token start after a first pass and on by the stride after a
+second pass. Beats after an error are dropped unread, so the address check
+``a_tag_addr`` is off after a halt and while a flush is requested.
 
 The quantizer takes LANES / 3 values per cycle, a whole beat with 96 lanes
 and a quarter of one with 24. Every stage runs on its own gated clock, which
@@ -393,12 +419,13 @@ two single-port banks, and the writer takes one entry per cycle. With 24
 lanes, the checked second-pass beats are buffered instead, 256 beats with the
 low half in one bank and the high half in the other. A reader walks the beats
 in groups of eight values, with the slot, batch and K of each job from its
-own job queue, so the banks hold only values. The read data of a bank holds
-until its next read, so one read serves two groups, and the other bank is
-read while the first is used. A beat write takes both banks and delays the
-reads. A group is only sent into the quantizer when a ten-entry FIFO behind
-it has room for every group in flight, so the quantizer never stalls. One
-register stage ahead of the FIFO keeps each token's sum ahead of its count.
+own job queue, so the banks hold only values. A half read from a bank is
+copied into flops on a gated clock in the cycle it arrives, so one read
+serves two groups, and the other bank is read while the first is used. A
+beat write takes both banks and delays the reads. A group is only sent into
+the quantizer when a ten-entry FIFO behind it has room for every group in
+flight, so the quantizer never stalls. One register stage ahead of the FIFO
+keeps each token's sum ahead of its count.
 
 The read issue sends a second-pass burst only when the buffer, less one
 burst, can take every beat already requested, because the read data port
@@ -417,6 +444,15 @@ byte address takes the addressed word and the one after it, which is in the
 next bank. Each byte position picks one of the two words by comparing itself
 with the offset, and the merged word is then rotated down by the offset. Reads
 win a bank conflict and the writer waits.
+
+The RAM read data is valid only in the cycle after its read, and every
+reader in the unit takes it in that cycle:
+
+- the q buffer pushes each read entry into a four-entry prefetch FIFO;
+- the beat buffer uses a fresh half directly and keeps it for the second
+  group, which it takes from the copy on any later cycle;
+- the scratchpad aligns the two words it read and registers the result,
+  which the table builder takes exactly two cycles after its read.
 
 With 24 lanes, a job's quantize pass takes at least B * K / 8 cycles. In the
 unit testbench (``make -C dv/unit/act LANES=24``, ``test_throughput``), two
@@ -457,20 +493,24 @@ buffer.
 Lookup tables
 ~~~~~~~~~~~~~
 
-Each lane keeps eight of the 40 entries of its table. Entries 1 to 4 hold
-the low trit pair (t0, t1) alone and entries 9, 18, 27 and 36 the high pair
-(t2, t3) alone, and every other entry is the sum of one of each. The group
-decode of a lane forms the pair values t0 + 3 * t1 and t2 + 3 * t3, each from
--4 to 4. The magnitude of each pair selects one of its four entries (0
-selects zero), a negative pair negates it, and the two terms are added into
-the 10-bit lookup. The result is the lookup defined under Tables for every
-table the builder writes. The bound checker of the table load asserts on
-every table write that the other 32 entries equal these sums.
+Each lane keeps the whole table of its group, entries 1 to 40 as the
+builder writes them. The group decode of a lane forms the balanced-ternary
+value t0 + 3 * t1 + 9 * t2 + 27 * t3 of its four trits, which is v - 40 in
+the terms of Tables. Its magnitude selects one of the 40 entries (0 selects
+zero), a negative value negates the entry, and the result is the 10-bit
+lookup. The select is one AND-OR over the 40 entries, and the negation
+follows it in the same stage. The bound checker of the table load forms
+every lane's lookup again from the lane row and the read copy by the rule
+under Tables, and checks on every table write that each entry is the sum of
+the entries of its two trit pairs.
 
-The eight entries are held in two copies in flops. Table writes go to the
-spare copy, whatever their bank, and lookups read only the read copy. A write
-loads a whole lane, and a load moves every lane at once, so each copy is
-clocked through a clock gate and has no enable mux.
+The table is held in two copies in flops, each a ``prs_gated_reg`` of 400
+bits. Table writes go to the spare copy, whatever their bank, and lookups
+read only the read copy, so a lane needs no bank mux. A write loads a whole
+lane, and a load moves every lane at once, so neither copy has an enable
+mux. The spare copy takes the next table while the read copy serves the
+current pass, and with batch above 1 the builder writes the table of each
+token in turn.
 
 A complete table is loaded into the read copy at the end of the cycle in
 which the pass before makes its last lookup, but no earlier than the cycle
@@ -479,6 +519,16 @@ still works with two banks. It can write a new table only after a release,
 and its first write then lands no earlier than the load, which takes the
 spare copy from before that edge. Tables are read in the order they
 complete, so ``prs_tbl_tw_bank`` is not used.
+
+Row accumulators
+~~~~~~~~~~~~~~~~
+
+The row accumulators are words of eight rows in one single-port RAM. A lane
+row that adds to a stored word reads it at s5, and the word is taken into a
+register at s6, the only cycle in which the macro's read port is defined. A
+lane row never uses a word read for an earlier one. Entry reserves the port
+for the read and for the write-backs at s9 and s10, so a read never meets a
+write. The bound checker of the accumulate stage asserts both rules.
 
 Reorder buffer
 ~~~~~~~~~~~~~~
@@ -502,9 +552,11 @@ Drained beats wait in a three-entry output queue whose head entry drives the
 beat stream. The drain reads a bank only while the queue and the read in
 flight hold fewer than three beats between them. This counts registered state
 only, so the decoder's ready does not reach the bank RAMs in the same cycle.
-Every queue and skid entry loads on its own gated clock, so its flops need no
-enable mux, and the entries are read through one-hot pointers as one AND-OR
-per bit.
+The bank read data is valid only in the cycle after the read, and every beat
+read is pushed into the queue in that cycle. The queue is a ``prs_gated_fifo``
+and each skid entry a ``prs_gated_reg``, so every entry loads on its own gated
+clock and needs no enable mux, and the entries are read through one-hot
+pointers as one AND-OR per bit.
 
 There are twice as many slots as bursts in flight because a burst keeps its
 slot after its last beat until every older burst has drained. When IDs
@@ -524,10 +576,9 @@ leaves out the bank skid timing, which the cycle model of the tile buffer
 covers for the same bank structure, and the data values, which it tracks as
 beat identities.
 
-The bounded proof under ``make formal`` checks the RTL in the same
-configuration to depth 17. Its cover task (``make -C formal/wf cover``) first
-drains a beat from a reused slot at step 19, so the proof stops short of slot
-reuse, which the model and the simulations reach.
+The RTL in the same configuration is proved under ``make formal`` to lose,
+duplicate and reorder no beat, with slot reuse inside the proof (the
+verification note, "Weight fetch proof").
 
 The tile buffer model explores 16,033 states under ``make model``. It leaves
 out flush and reset.
@@ -593,11 +644,11 @@ quarter 3 of the last token.
 Dequantize and write-back
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The unit queues the span bundles, one entry per credit, and turns them into
+The unit queues the span bundles and turns them into
 operations for a floating-point datapath. The datapath has a lane for each
 span it takes in a cycle, three with 96 lanes and one with 24 lanes, where the
-array sends a quarter of the bundles. Weight scales come from a store of two
-tiles, each product of a span and its scale is rounded to 24 bits, and the
+array sends a quarter of the bundles. Weight scales come from a store of four
+tiles, one for each entry of the tile command ring, each product of a span and its scale is rounded to 24 bits, and the
 results are gathered into 16-row words of an output buffer of two row blocks,
 from which a committed row block is written.
 
@@ -614,7 +665,7 @@ from which a committed row block is written.
      - a bundle (one row, three groups)
      - a bundle, one span at a time
    * - Per row and group, packed
-     - a span (each is a row of its own)
+     - a bundle (three rows, one group each)
      - a span
 
 Per row and group, the groups of a row are summed in ascending K. With 96
@@ -626,12 +677,27 @@ latency later (10 cycles, 15 in build R), in the cycle the step puts out the
 operation. All rows of a pass carry the same spans, so they finish in the
 order they started, and every word of the pair store is still written whole.
 
+The step is a loop only across the spans of one row, and those rows are
+independent, so the rows of a pass fill the slots between a row's returning
+spans. The single step then takes one span in every cycle.
+
+A packed per-group tile is always the last slice of its row block, and each
+of its rows has one group in it. With 96 lanes its bundle is one operation
+whose three rows go through the chain side by side. Step j adds span j to the
+(s, e) of row r + j, which is read from the pair store with the rest of the
+operation and delayed to meet the step, and the step's result is delayed to
+the end of the chain. The three lanes then round their results as row results
+are rounded, so the operation leaves in one cycle like a chained one. The
+rows of a bundle can reach into the next pair word. The pair store keeps the
+word it read last, so the operation reads the next word as it issues, and if
+its first word is not the one held, it reads that word in the cycle before.
+
 - The end operation of a pass waits until no span is out. A returning span
   therefore takes the fields it shares with its pass from the issue register,
   which holds an operation of the same pass.
 - The unit moves on to the next tile when the end operation enters the issue
   register, which is before the last spans of the pass have read their
-  scales. The scale writer therefore keeps off that tile's half of the store
+  scales. The scale writer therefore keeps off that tile's slot of the store
   while spans are out.
 - An empty position of a bundle adds +0, which leaves (s, e) unchanged
   because neither is ever -0.
@@ -641,14 +707,26 @@ BF16), and group results a long one (steps, s + e, activation scale, BF16). A
 row operation waits until the last group operation loaded is far enough ahead
 that its result leaves first, so results come out in load order and never two
 in a cycle. This wait only occurs where a job of another scale mode follows.
-The wait also keeps the two paths from meeting in lane 0, which makes the
-activation scale from absmax and rounds the scaled value to BF16 in one unit
-for both.
+The wait also keeps the two paths from meeting in the lanes, which round the
+scaled value to BF16 in one unit for both. Lane 0 makes the activation scale
+from absmax for every lane.
 
-Scale beats are held in a buffer of one beat, so the unit takes one at most
-every other cycle. Scales are a small part of a tile.
+Scale beats are held in a FIFO of two beats, so the unit takes one in every
+cycle. A full per-group tile carries 24 scale beats in the weight stream,
+against 256 weight beats in three-of-four packing.
 
-The bundle queue is held in two single-port RAM macros of eight words, even
+The 24-lane array sends the bundles of a pass in its last quarter, one per
+cycle, and a per-group bundle carries three spans, against one span per cycle
+in the datapath. Over the whole pass the datapath has a cycle for every span
+(three quarters of the pass's cycles), but in the last quarter it falls behind
+by up to two thirds of the pass's bundles, 171 for 256 rows. The bundle queue
+therefore holds 256 bundles, and the unit returns a bundle's credit as soon as
+the queue has room for it beside every bundle the array can still send, that
+is the array's 16 credits less those it is owed. A credit kept back is returned
+when a bundle leaves the queue, one credit per cycle. While the datapath
+keeps up, each credit returns in the cycle after its bundle arrives.
+
+The bundle queue is held in two single-port RAM macros of 128 words, even
 entries in one and odd entries in the other, between a stage of two bundles
 and a head FIFO of three bundles, from which operations are taken. A bundle
 that arrives while nothing older is queued goes straight into the head FIFO,
@@ -664,18 +742,24 @@ different macros for as long as both go on, so a backlog drains at one bundle
 per cycle even while the array sends one per cycle.
 
 The write-back reads the two 256-bit words of a beat from the output buffer.
-The high word stays on the buffer's read port, which holds its data until the
-next read, and the low word waits in a register, so the W channel is driven
-from these two without a beat queue. The next beat's first read goes out in
-the cycle the held beat is taken, so a beat leaves at most every other cycle.
-Write responses return in burst order, and the address of a failing burst is
-found by a second walk over the row block's bursts.
+A RAM macro's read data is valid only in the cycle after the read, so each
+word is loaded into a register in that cycle. The high word drives the W
+channel straight from the read port in that cycle and from its register while
+the beat waits for ready. The next beat's first read goes out in the cycle the
+held beat is taken, so a beat leaves at most every other cycle. Write
+responses return in burst order, and the address of a failing burst is found
+by a second walk over the row block's bursts.
+
+The pair store and the scale store skip a read when the word they need is the
+one read last (a tag hit). Each keeps the word it read in a register, loaded
+in the cycle after the read, and a hit is served from that register.
 
 The issue register, the pair word being gathered, the output word being
-gathered, the write-back's low word, the tile command ring and the scale beat
-buffer load on gated clocks instead of through enable muxes. A free ring entry
-and the empty scale buffer load on every cycle in which they are ready, so
-these gates are enabled from flops alone and not from the sender's valid.
+gathered, the write-back's two words, the held words of the pair and scale
+stores, the tile command ring and the scale beats load on gated clocks instead
+of through enable muxes. A free ring entry and a free scale beat entry load on
+every cycle in which they are ready, so these gates are enabled from flops
+alone and not from the sender's valid.
 
 Accumulator bounds
 ------------------
@@ -721,17 +805,17 @@ can hold divided by the worst case.
      - 508
      - 4 * 127
      - 1.006
-   * - Pair magnitude
-     - ``prs_lut_low_s3``, ``prs_lut_high_s3``
-     - 3, unsigned
-     - 4
-     - 1 + 3
-     - 1.75
+   * - Entry index
+     - ``prs_lut_index_s3``
+     - 6, unsigned
+     - 40
+     - 1 + 3 + 9 + 27
+     - 1.57
    * - Lookup
      - ``prs_lut_lookup_s4``
      - 10
      - 508
-     - two pair entries of 254
+     - one table entry
      - 1.006
    * - Lane third, 96 lanes (carry-save pair and sum)
      - ``prs_lut_sum_s5`` + ``prs_lut_carry_s5``, ``prs_lut_third_s6``
