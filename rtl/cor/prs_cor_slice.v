@@ -24,6 +24,7 @@ module prs_cor_slice (
 
   localparam integer CHUNKS = 12;
   localparam integer CHUNK_W = 256;
+  localparam integer CHUNK_BYTES = 32;
   localparam integer Q_W = 8;
   localparam integer EIGHT_W = 11;  // sum of eight values
   localparam integer CSUM_W = 14;  // sum of 32 values
@@ -32,22 +33,38 @@ module prs_cor_slice (
   genvar i;
 
   // VALUES
-  // A chunk index of 12 or more matches no entry and is dropped.
-  reg [CHUNK_W-1:0] values0[0:CHUNKS-1];
-  reg [CHUNK_W-1:0] values1[0:CHUNKS-1];
+  // Every chunk loads whole on its own gated clock, so the store has no
+  // enable muxes. A chunk index of 12 or more matches no entry and is dropped.
+  wire [CHUNK_W-1:0] values0[0:CHUNKS-1];
+  wire [CHUNK_W-1:0] values1[0:CHUNKS-1];
   reg [CHUNKS-1:0] present0;
   reg [CHUNKS-1:0] present1;
 
   wire take = qs_valid && (qs_chunk < CHUNKS[3:0]);
 
-  always @(posedge clk) begin
-    if (take && !fill_buf) begin
-      values0[qs_chunk] <= qs_data;
+  generate
+    for (i = 0; i < CHUNKS; i = i + 1) begin : g_value
+      wire hit = take && (qs_chunk == i);
+
+      prs_gated_reg #(
+          .WIDTH(CHUNK_W)
+      ) u_value0 (
+          .clk (clk),
+          .load(hit && !fill_buf),
+          .d   (qs_data),
+          .q   (values0[i])
+      );
+
+      prs_gated_reg #(
+          .WIDTH(CHUNK_W)
+      ) u_value1 (
+          .clk (clk),
+          .load(hit && fill_buf),
+          .d   (qs_data),
+          .q   (values1[i])
+      );
     end
-    if (take && fill_buf) begin
-      values1[qs_chunk] <= qs_data;
-    end
-  end
+  endgenerate
 
   // CHUNK SUMS
   reg                  sum_valid_s1;
@@ -60,12 +77,21 @@ module prs_cor_slice (
   reg                  sum_buf_s2;
   reg  [          3:0] sum_chunk_s1;
   reg  [          3:0] sum_chunk_s2;
-  reg  [  CHUNK_W-1:0] sum_data_s1;
   reg  [4*EIGHT_W-1:0] eights_s2;
-  reg  [   CSUM_W-1:0] csum0        [0:CHUNKS-1];
-  reg  [   CSUM_W-1:0] csum1        [0:CHUNKS-1];
 
+  wire [  CHUNK_W-1:0] sum_data_s1;
+  wire [   CSUM_W-1:0] csum0        [0:CHUNKS-1];
+  wire [   CSUM_W-1:0] csum1        [0:CHUNKS-1];
   wire [4*EIGHT_W-1:0] eights_s1;
+
+  prs_gated_reg #(
+      .WIDTH(CHUNK_W)
+  ) u_sum_data (
+      .clk (clk),
+      .load(take),
+      .d   (qs_data),
+      .q   (sum_data_s1)
+  );
 
   generate
     for (i = 0; i < 4; i = i + 1) begin : g_eight
@@ -114,7 +140,6 @@ module prs_cor_slice (
 
   always @(posedge clk) begin
     if (take) begin
-      sum_data_s1  <= qs_data;
       sum_chunk_s1 <= qs_chunk;
       sum_buf_s1   <= fill_buf;
       sum_last_s1  <= qs_last;
@@ -125,13 +150,31 @@ module prs_cor_slice (
       sum_buf_s2   <= sum_buf_s1;
       sum_last_s2  <= sum_last_s1;
     end
-    if (sum_valid_s2 && !sum_buf_s2) begin
-      csum0[sum_chunk_s2] <= chunk_sum_s2;
-    end
-    if (sum_valid_s2 && sum_buf_s2) begin
-      csum1[sum_chunk_s2] <= chunk_sum_s2;
-    end
   end
+
+  generate
+    for (i = 0; i < CHUNKS; i = i + 1) begin : g_csum
+      wire hit = sum_valid_s2 && (sum_chunk_s2 == i);
+
+      prs_gated_reg #(
+          .WIDTH(CSUM_W)
+      ) u_csum0 (
+          .clk (clk),
+          .load(hit && !sum_buf_s2),
+          .d   (chunk_sum_s2),
+          .q   (csum0[i])
+      );
+
+      prs_gated_reg #(
+          .WIDTH(CSUM_W)
+      ) u_csum1 (
+          .clk (clk),
+          .load(hit && sum_buf_s2),
+          .d   (chunk_sum_s2),
+          .q   (csum1[i])
+      );
+    end
+  endgenerate
 
   // BUFFER STATE
   // A buffer counts as full once its group sums include the last chunk, and
@@ -203,23 +246,57 @@ module prs_cor_slice (
 
   assign group_sums = sum_buf ? gsum1 : gsum0;
 
-  // VALUE READS
-  // The buffer is chosen once for all four reads, then each read picks its
-  // chunk and byte. Indices past the slice read zero.
-  wire [CHUNK_W-1:0] slice_chunk[0:15];
+  // BUFFER SELECT
+  // The buffer is chosen once for all four reads.
+  wire [CHUNK_W-1:0] slice_chunk[0:CHUNKS-1];
 
   generate
-    for (i = 0; i < 16; i = i + 1) begin : g_slice
-      if (i < CHUNKS) begin : g_real
-        assign slice_chunk[i] = rd_buf ? values1[i] : values0[i];
-      end else begin : g_pad
-        assign slice_chunk[i] = {CHUNK_W{1'b0}};
-      end
+    for (i = 0; i < CHUNKS; i = i + 1) begin : g_slice
+      assign slice_chunk[i] = ({CHUNK_W{rd_buf}} & values1[i]) | ({CHUNK_W{!rd_buf}} & values0[i]);
     end
+  endgenerate
+
+  // VALUE READS
+  // Each read is written as an AND-OR on one-hot byte and chunk lines to keep
+  // the area down, instead of an indexed part-select. Indices past the slice
+  // raise no chunk line and read zero.
+  generate
     for (i = 0; i < 4; i = i + 1) begin : g_read
-      wire [8:0] index = rd_index[i*9+:9];
-      wire [CHUNK_W-1:0] chunk = slice_chunk[index[8:5]];
-      assign rd_values[i*Q_W+:Q_W] = chunk[{index[4:0], 3'b000}+:Q_W];
+      wire [            8:0] index = rd_index[i*9+:9];
+      wire [CHUNK_BYTES-1:0] byte_hit;
+      wire [     CHUNKS-1:0] chunk_hit;
+      wire [ CHUNKS*Q_W-1:0] chunk_value;
+      genvar b;
+      genvar c;
+      genvar q;
+
+      for (b = 0; b < CHUNK_BYTES; b = b + 1) begin : g_byte_hit
+        assign byte_hit[b] = (index[4:0] == b);
+      end
+
+      for (c = 0; c < CHUNKS; c = c + 1) begin : g_chunk
+        assign chunk_hit[c] = (index[8:5] == c);
+
+        for (q = 0; q < Q_W; q = q + 1) begin : g_bit
+          wire [CHUNK_BYTES-1:0] column;
+
+          for (b = 0; b < CHUNK_BYTES; b = b + 1) begin : g_term
+            assign column[b] = byte_hit[b] && slice_chunk[c][b*Q_W+q];
+          end
+
+          assign chunk_value[c*Q_W+q] = chunk_hit[c] && (|column);
+        end
+      end
+
+      for (q = 0; q < Q_W; q = q + 1) begin : g_value_bit
+        wire [CHUNKS-1:0] column;
+
+        for (c = 0; c < CHUNKS; c = c + 1) begin : g_term
+          assign column[c] = chunk_value[c*Q_W+q];
+        end
+
+        assign rd_values[i*Q_W+q] = |column;
+      end
     end
   endgenerate
 
