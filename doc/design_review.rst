@@ -229,24 +229,179 @@ use the same columns.
      - The runner removes output syncing from the make flags it passes on.
      - the mutant step of ``make test`` (M07 on its own: 99 s)
    * - CR-10
-     - The behavioural model of ``prs_ram_sp`` holds its read data until the
-       next read, but the platform macro model drives its read port on every
-       enabled cycle, writes included, and drives X on a cycle without
-       access. Dequantize uses read data of its output buffer (the held high
-       word), its pair store (the tag hit) and its scale store (the tags) on
-       later cycles, so it relies on the hold. Other units were not checked.
+     - The behavioural model of ``prs_ram_sp`` held its read data until the
+       next read, but the macro's read port is defined only in the cycle
+       after a read. Dequantize (output buffer, pair store, scale store), the
+       24-lane activation beat buffer and the correction unit's offset and
+       residual store used read data on later cycles. With a model that
+       drives X or random data off the read cycle, 16 of 18 tests of the
+       24-lane suite and every test of the 24-lane activation testbench
+       failed on wrong outputs.
      - high
-     - Not yet fixed. The model must follow the macro, and every reader that
-       uses read data later than the cycle after its read must register it.
-     - Not yet covered. A simulation with the platform macro models in place
-       of the behavioural model would show it.
+     - The model drives X in four-state simulators and a new random value
+       under Verilator on every cycle without a read, writes included.
+       Every reader captures its word in the cycle it arrives, or reads it
+       again.
+     - every unit testbench and top-level suite of ``make test`` on that
+       model, the gate-level job test on the project's macro model
+       (``make gate``), and M35, which restores the hold in the activation
+       beat buffer and is killed by its testbench
    * - CR-11
-     - Per-group jobs are held by dequantize. The array waits on its 16
-       bundle credits for 28 % of the cycles of ``test_scale_per_group_random``
-       at 24 lanes, and a per-group job at K = 32,768 leaves the array idle
-       30.8 % of its cycles at 24 lanes and 14.9 % at 96 lanes.
+     - Per-group jobs were held by dequantize. A pass sends 256 three-span
+       bundles in its last quarter against one span per cycle at 24 lanes,
+       with 16 bundle credits returned on pop, so a per-group job at
+       K = 32,768 left the array idle 30.8 % of its cycles at 24 lanes and
+       14.9 % at 96 lanes. At 96 lanes a packed per-group bundle went through
+       the two-sum chain as three operations.
      - medium
-     - Not yet fixed. Dequantize takes one span per cycle at 24 lanes and
-       the per-group pass sends three-span bundles in the last quarter.
-     - ``test_group_k_32768_array_idle`` reports the figure. No target is
-       given for per-group jobs.
+     - The bundle queue is 256 deep in the same two macros, and a credit is
+       returned as soon as the queue has room for the bundle and for every
+       bundle the array can still send. A packed bundle is one operation
+       whose three rows go through the chain side by side, in the
+       specification's order. Scale beats enter a two-entry FIFO, and the
+       scale store holds four tiles. No cycle of the array now waits for a
+       credit. The per-group job still uses the array less than the
+       per-tensor job of the same shape (83.9 % against 90.7 % at 96 lanes),
+       because its stream carries one scale beat per 128-element group
+       (23,894 beats against 21,847), so the one-point figure asked of
+       ``test_group_k_32768_array_idle`` is not met.
+     - the dequantize testbench's ``test_array_pace`` (no cycle lost to a
+       credit at the array's pace), and ``test_group_k_32768_array_idle``,
+       which fails and is listed as a known issue
+   * - CR-12
+     - The array kept only the eight pair entries of each 41-entry table
+       write and formed a lookup as the sum of two of them, so 32 of the 40
+       entries the table builder computes were dropped. Results were right
+       only because every table is additive.
+     - medium
+     - Each lane holds entries 1 to 40 in a spare and a read copy of gated
+       registers. The lane decodes the magnitude of
+       t0 + 3 t1 + 9 t2 + 27 t3 and its sign, and one 40-way select and a
+       negate give the 10-bit value for the adder tree.
+     - the array testbench at both widths and builds with ``a_lane_lookup``
+       (every lane's lookup recomputed from the lane row and the read
+       copy), ``a_lane_copied`` and ``a_index_bound``, the top-level
+       suites, and ``make synth UNIT=lut`` at both widths
+   * - CR-13
+     - The clock gate's simulation model sampled its enable on the falling
+       edge. An enable that changed while the clock was low was missed, and
+       the unit testbenches drove inputs just after the rising edge to hide
+       it.
+     - medium
+     - The model is the transparent-low latch of the library cell. The
+       array testbench changes its inputs at a random point of each cycle,
+       and the correction and table builder testbenches drive at the
+       falling edge.
+     - the unit testbenches of ``make test``. With the old model put back on
+       a copy, the array testbench's ``random_shapes`` fails.
+   * - CR-14
+     - The activation fetch took the head burst's address from a copy of
+       the job record made a cycle late, so it relied on the record holding
+       until its job completed, which nothing asserted. ``a_tag_addr`` also
+       stayed on while a flush dropped beats.
+     - medium
+     - The fetch copies base, stride and K per slot when the slot takes its
+       command and reads no record field after that. The sequencer's
+       checker asserts that a record is written only into a free slot and
+       holds while the slot is loaded, and ``a_tag_addr`` is off while a
+       flush is requested.
+     - the activation testbench and top-level suites with
+       ``a_slot_tags_gone``, ``a_capture_allocated`` and ``a_record_holds``
+   * - CR-15
+     - The weight fetch output, the tile buffer write queue and dequantize's
+       bundle queue each held a hand-written clock-gated FIFO, and only the
+       weight fetch's had a form a single-clock proof could read.
+     - low
+     - One ``prs_gated_fifo`` of ``prs_gated_reg`` entries in
+       ``rtl/common``, whose register is a flop with an enable under
+       ``PRS_FORMAL``, serves all three.
+     - the three unit testbenches with ``prs_gated_fifo_chk``, and the
+       weight fetch proof of ``make formal``
+   * - CR-16
+     - The weight fetch proof was bounded at depth 17, and a reorder slot is
+       first reused at step 19, so slot reuse was never inside the proof.
+       The formal RAM model's X was folded to a constant, so a proof could
+       not see a read of the port off its read cycle.
+     - high
+     - The proof runs at two IDs, four slots and two-beat bursts with two
+       tracked beats and proves by k-induction that every accepted beat
+       leaves once, in request order. Under ``PRS_FORMAL`` the RAM model
+       leaves its off-cycle read data undriven, so the solver picks it.
+     - ``make formal`` (weight fetch)
+   * - CR-17
+     - ``test_packing_batch_reorder`` passed without checking that any
+       response was reordered, and ``test_error_abort_full_buffers``
+       inferred full buffers from beat counts and at token 0 did not reach
+       its case.
+     - medium
+     - The port model counts reordered bursts and interleaved beats, and the
+       test asserts both are above zero. The abort test asserts its
+       precondition from the ports (no weight request and nothing
+       outstanding for 400 cycles before the fault, quantize reads slower
+       than absmax reads) and faults in token 2.
+     - ``test_packing_batch_reorder``, and ``test_error_abort_full_buffers``
+       at 24 lanes. At 96 lanes the quantizer keeps pace with the port, so
+       the case is not reached and the test is listed as a known issue.
+   * - CR-18
+     - ``test_error_weight_slverr`` expected 16 bursts in flight at 24
+       lanes, which the narrow decoder cannot reach, and its listing as a
+       known issue hid other failures of the same test.
+     - low
+     - The test expects 16 at 96 lanes and 3 at 24 lanes, where room for a
+       16-beat burst frees every 64 cycles, so the 180-cycle latency covers
+       two younger bursts.
+     - ``test_error_weight_slverr``, with
+       ``test_error_weight_sixteen_in_flight`` and
+       ``test_error_weight_next_job_in_flight`` at both widths
+   * - CR-19
+     - Build R at 24 lanes ran only outside CI.
+     - medium
+     - A build R subset at 24 lanes (main path, residual in the padded tail,
+       one error, one reset) runs in ``make test``.
+     - ``top-r1-l24`` in ``make test``
+   * - CR-20
+     - In a unit layout every input was timed from the clock port edge, about
+       one insertion delay ahead of any flop, so hold repair in clock tree
+       synthesis ran out of buffers on the table builder.
+     - medium
+     - Port delays are taken from the clock pin of a flop on the ungated
+       tree, because the neighbouring units launch from the same tree.
+     - ``make pnr``
+   * - CR-21
+     - ``prs_dq_fp.v`` held 685 lines of logic, past the split the house
+       rules ask for.
+     - low
+     - The issue of work to the chain and the chain itself are modules of
+       their own (``prs_dq_issue``, ``prs_dq_chain``).
+     - the dequantize testbench and the top-level suites
+   * - CR-22
+     - M22 was waived on an argument about the readers of every
+       ``prs_dq_fmul`` result that was made before dequantize was reworked.
+     - low
+     - Proved equivalent with eqy on ``prs_dq_fmul`` feeding ``prs_dq_bf16``,
+       its only reader. The same proof with the zero's sign also flipped
+       fails.
+     - ``make mutants-prove`` (M22)
+   * - CR-23
+     - The correction unit was 83,546 cells in its 24-lane unit run, past the
+       size a layout machine routes, because the two slices of 384 values
+       sat in enable flops behind four indexed byte reads.
+     - medium
+     - The slices and chunk sums load on gated registers, and each read is
+       an AND-OR on one-hot chunk and byte lines. The unit is 54,418 cells
+       with the same setup slack.
+     - ``make synth UNIT=cor BUILD_R=1`` at both widths, the correction
+       testbench at both widths, and the build R suites
+   * - CR-24
+     - No proof covered the decoder, the gearbox or the tile buffer, so a
+       lost or reordered group between the read port and the array was
+       found only by simulation.
+     - high
+     - Bounded proofs with two tracked symbols of the decoder and gearbox
+       (across a packing change) and of the tile buffer (one and four
+       quarters, batch 2), with the same properties as SVA in the bound
+       checkers. The depths reached do not cover a whole reuse cycle of the
+       gearbox or a replay in the four-quarter run, so these parts are not
+       yet proved.
+     - ``make formal`` (decoder, gearbox, tile buffer), and the checkers in
+       every unit and top-level run

@@ -90,6 +90,18 @@ The whole engine, measured by ``make synth``:
      - Setup slack WC, BC
    * - LANES = 24, build D
      - current
+     - 211,710
+     - 55,978
+     - 29
+     - +58.9 ps, +676.2 ps
+   * - LANES = 96, build D
+     - current, before the decoder's gated registers
+     - 453,733
+     - 132,711
+     - 29
+     - +134.7 ps, +687.3 ps
+   * - LANES = 24, build D
+     - before the full tables
      - 179,467
      - 37,919
      - 29
@@ -107,7 +119,7 @@ The whole engine, measured by ``make synth``:
      - 27
      - +109.2 ps, +206.4 ps
    * - LANES = 96, build R
-     - current
+     - before the full tables
      - 469,016
      - 83,658
      - 34
@@ -136,63 +148,67 @@ Cells per unit at 24 lanes, build D (instances, flops, macros):
 
    * - Unit
      - Current tree
+     - Before the full tables
      - After the first pass
      - Before the units narrowed
    * - ``u_seq``
+     - 23,091, 4,445, 0
      - 22,792, 4,445, 0
      - 22,991, 4,445, 0
      - 40,463, 7,452, 0
    * - ``u_wf``
+     - 16,884, 6,674, 4
      - 16,888, 6,674, 4
      - 24,085, 6,666, 4
      - 30,046, 5,735, 4
    * - ``u_dec``
+     - 22,766, 3,187, 0
      - 22,580, 3,187, 0
      - 22,450, 2,989, 0
      - 114,979, 9,897, 0
    * - ``u_act``
+     - 47,267, 6,931, 10
      - 44,905, 6,417, 10
      - 52,260, 7,403, 10
      - 103,790, 11,737, 10
    * - ``u_tbl``
      - 5,143, 1,002, 0
      - 5,143, 1,002, 0
+     - 5,143, 1,002, 0
      - 4,775, 1,002, 0
    * - ``u_lut``
+     - 52,929, 23,827, 7
      - 29,440, 8,488, 7
      - 57,706, 23,824, 7
      - 86,578, 23,826, 7
    * - ``u_dq``
+     - 40,167, 9,910, 8
      - 34,178, 7,704, 8
      - 45,556, 8,907, 6
      - 101,891, 21,979, 6
    * - top level
+     - 3,461, 2, 0
      - 3,541, 2, 0
      - 3,344, 2, 0
      - 1,274, 2, 0
    * - Total
+     - 211,710, 55,978, 29
      - 179,467, 37,919, 29
      - 233,535, 55,238, 27
      - 483,796, 81,630, 27
 
-Every unit of the 24-lane engine is well under the 60,000 cells a layout
-machine routes, the largest being the activation unit at 44,905. The whole
-engine is 179,467 cells, about three times that, so it cannot be routed
-whole. The second pass cut the array to half (each lane keeps the eight
-pair entries of its table and adds two of them per lookup), moved
-dequantize's bundle queue into two macros, merged the weight fetch's output
-register into a three-entry queue and trimmed the activation unit's tags and
-absmax stages. The largest modules are now the reorder buffer (13,703
-cells), the quantizer (13,652), the scratchpad (10,828), the decoder gearbox
-(10,803), the array's accumulate stage (10,426), its lane tables (9,601),
-the absmax pass (8,272) and the sequencer's tiler (7,728). Much of the
-remainder is wide operand storage in flops beside datapaths that run at the
-array's rate, so further cuts mean time-sharing those datapaths.
+Every unit of the current 24-lane engine is under the 60,000 cells a
+layout machine routes, the largest being the array at 52,929 with its full
+lookup tables (30,298 of them in the tables). The whole engine is 211,710
+cells, so it is laid out unit by unit. The earlier columns are kept to show
+where the cells went.
 
 Unit runs (``make synth UNIT=<unit>``) time one unit with its ports treated
 as chip ports, each input arriving 40 % of the period late, so a path that
-starts at a unit input is pessimistic against the whole engine. They gave,
-on the current tree (instances, WC setup slack):
+starts at a unit input is pessimistic against the whole engine. They gave
+(instances, WC setup slack) on the current tree, apart from the decoder's
+rows, which were measured before its hand-written gated registers became
+``prs_gated_reg`` instances with the same behaviour:
 
 .. list-table::
    :header-rows: 1
@@ -206,7 +222,7 @@ on the current tree (instances, WC setup slack):
      - 23,295, +382.9 ps
      - 24,899, +378.3 ps
    * - ``prs_wf``
-     - 16,918, +355.1 ps
+     - 16,931, +370.9 ps
      - same as 24 lanes
      - same as build D
    * - ``prs_dec``
@@ -214,17 +230,35 @@ on the current tree (instances, WC setup slack):
      - 79,161, +88.5 ps
      - 84,404, +47.1 ps
    * - ``prs_act``
-     - 46,988, +87.5 ps
+     - 49,568, +113.7 ps
      - 86,503, +230.2 ps
      - same as build D
    * - ``prs_lut``
-     - 29,835, +499.7 ps
-     - 62,433, +568.9 ps
+     - 52,827, +499.7 ps
+     - 154,688, +568.9 ps
      - not run
    * - ``prs_dq``
-     - 34,096, +307.7 ps
-     - 64,819, +307.7 ps
-     - 81,335, +307.7 ps
+     - 40,217, +307.7 ps
+     - not run
+     - 104,530, +309.6 ps
+   * - ``prs_cor``
+     - 54,418, +315.3 ps (build R)
+     - not built in build D
+     - 54,418, +315.3 ps
+
+The array's runs are of its full lookup tables, each lane holding its 40
+entries in a spare and a read copy. The tables are 30,298 of the array's
+cells at 24 lanes and 120,675 at 96 lanes, and the worst path that ends in
+them keeps +706.0 ps at 96 lanes. The whole-engine figures above and the
+array's share of them were measured when each lane kept only the eight pair
+entries, and the array's unit run then gave 29,835 cells at 24 lanes.
+
+The activation unit grew by the copies of its 24-lane beat buffer's RAM
+words, and dequantize by the 256-deep bundle queue's credit logic, the
+two-entry scale FIFO, the four-tile scale store and, at 96 lanes, the
+side-by-side rows of a packed per-group bundle (about 6,700 flops). The
+correction unit's slice store moved to gated registers with one-hot reads,
+which took it from 83,546 cells to 54,418 at both widths.
 
 At 24 lanes in build R the decoder gives 23,792 cells at +7.0 ps, from the
 gearbox's tile shape pointer into its group count, and dequantize 39,847
@@ -244,12 +278,12 @@ Worst paths
 -----------
 
 In the current 24-lane run the worst setup paths start at the decoder
-gearbox's tile shape pointer (``shape_rd``) and end in the decoder's group
-and scale counters (from 156.3 ps, 33 to 34 cells). The next units' worst
-paths are in the activation unit (283.1 ps, tag FIFO read pointer into the
-absmax address) and dequantize (306.8 ps). The worst hold paths are again
-flops that drive macro pins directly, the absmax pass's beat register into
-the 24-lane beat buffer (-52.3 ps at BC).
+gearbox's tile shape pointer (``shape_rd``) and end in the decoder's scale
+and group counters (from 58.9 ps, 33 to 34 cells). In the current 96-lane
+build D run the same path keeps 134.7 ps, and the next units' worst paths
+are in the activation unit (264.8 ps, fetch to absmax address) and
+dequantize (304.1 ps). The worst hold paths are flops that drive macro pins
+directly (-52.3 ps at BC), which layout fixes with hold buffers.
 
 The rest of this section gives the paths of the earlier build D run at 96
 lanes. In build R the
@@ -266,3 +300,44 @@ worst setup path is ``m_axi_w_arready`` into the weight fetch's slot table
 
 Before placement the array itself is not critical. Every path that ends in
 ``u_lut``, the table lookups included, keeps at least 605.8 ps at WC.
+
+Layout
+------
+
+``make pnr`` lays out one unit at a time at 24 lanes with the stock flow
+(``syn/pnr.sh``), from the same ``syn/config.mk`` and SDC as synthesis, and
+then times the routed netlist with its extracted parasitics at both corners
+with ``syn/sta.tcl``, recovery and removal included. It fails on a flow
+error, a missing report or section, a router DRC violation, or negative
+setup or hold slack at either corner. Port delays are taken from the clock
+pin of a flop on the unit's ungated clock tree, because a neighbouring unit
+launches and captures on the same tree. Timed from the clock port instead,
+every input of the table builder arrived about one insertion delay early and
+hold repair ran out of buffers.
+
+.. list-table:: ``make pnr UNIT=tbl``, LANES = 24, build D
+   :header-rows: 1
+
+   * - Run
+     - Instances, area
+     - Setup WC, BC
+     - Hold WC, BC
+     - Router DRC
+   * - hold margin 0
+     - 7,167, 971 um2
+     - +394.7 ps, +717.5 ps
+     - +21.5 ps, -6.3 ps (70 endpoints)
+     - 0
+   * - hold margin 20 ps
+     - stopped in clock tree synthesis
+     - 
+     - 1,162 endpoints short after 1,212 buffers, the flow's limit
+     - 
+
+The hold misses are output ports fed straight from a flop, which must hold
+for the 2 % minimum output delay and the 50 ps clock uncertainty. Runs of
+the sequencer, the decoder and the activation unit were started and stopped
+before they finished (the first two after about two hours in detailed
+routing, on a machine shared with the test suites). The weight fetch, the
+array, dequantize and the correction unit have not been laid out.
+

@@ -107,8 +107,10 @@ Test plan
        trit +1, the bound checkers ``prs_*_bound_chk`` on every accumulator
        and partial sum (limits in the microarchitecture note, "Accumulator
        bounds"),
-       ``make formal`` (no weight beat lost, duplicated or reordered,
-       unbounded), ``make model`` (reorder and tile buffer protocols)
+       ``make formal`` (no weight beat lost, duplicated or reordered:
+       unbounded through the weight fetch, bounded through the decoder,
+       gearbox and tile buffer), ``make model`` (reorder and tile buffer
+       protocols)
 
 Weight fetch proof
 ------------------
@@ -833,6 +835,34 @@ on two cores by roughly twenty, which is close to the 90-minute limit, so
 ``make coverage`` is not part of CI yet. ``make lint elab test`` is unchanged
 while ``RTL_COVERAGE`` is unset.
 
+Gate-level tests
+----------------
+
+``make gate`` runs the synthesized netlist of the 24-lane build D engine
+(``make synth LANES=24``) in Icarus with cocotb, outside CI. It synthesizes
+again first when the netlist is older than the RTL. The cells come from the
+platform's RVT models, read where the flow keeps them, and the SRAM macros
+from our own ``dv/gate/fakeram7_256x256.v``, whose read data is valid only
+in the cycle after a read and X on every other cycle, writes included. The
+testbench imports the top-level environment and the transaction model.
+
+- ``test_gate_two_bit_job`` runs one batch-1 two-bit job (K = 384, N = 32,
+  per-row scales) from the ring to its BF16 outputs and checks the whole
+  memory image, the completion record, every register and the interrupt
+  against the model, and every output against the float64 reference.
+- ``test_gate_reset_from_x`` starts with every flop at X, holds ``rst_n`` low
+  for eight cycles and then watches 400 cycles. Every AXI ready and valid
+  output and ``irq`` must be 0 or 1 one picosecond after every clock edge,
+  and every ready and valid output must be low while ``rst_n`` is low.
+
+On the netlist of the current tree (211,710 instances) both tests passed,
+the job in 179 s and the reset test in 47 s. Icarus ignores the cells'
+timing, so these runs check function and X behaviour, not timing. The reset
+test was shown to fail on a copy of the netlist with the reset of the
+``s_axil_wready`` flop tied off. On the netlist of the tree before the RAM
+readers were fixed, the job test failed with X in every output byte, from
+the 24-lane activation beat buffer using a RAM word after its read cycle.
+
 Planted test bugs
 -----------------
 
@@ -1205,11 +1235,13 @@ now unmatched.
   ``prs_cor_meta``. The tag is compared only while its valid bit is set or to
   clear that bit, and the bit is set only when the tag is loaded. Proved with
   the tag and its valid bit unmatched, in under a minute.
-- M22 is waived. It gives a zero product of ``prs_dq_fmul`` an all-ones
-  exponent. Every reader of a product is another ``prs_dq_fmul``, whose zero
-  test looks at the significand product only, or ``prs_dq_bf16``, which tests
-  zero on the significand only, so we argue it equivalent. A proof needs
-  ``prs_dq`` with the product pipeline registers of every ``prs_dq_fmul``
-  unmatched and the multipliers inside the partitions, which we have not run.
-  The argument rests on the readers of the committed tree, so the row must
-  be run again when dequantize changes.
+- M22 gives a zero product of ``prs_dq_fmul`` an all-ones exponent. Every
+  ``prs_dq_fmul`` in dequantize feeds ``prs_dq_bf16``, which tests zero on
+  the significand alone. Proved on ``prs_dq_fmul`` driving ``prs_dq_bf16``
+  (``dv/mutants/eqy/M22.eqy``). The same proof with the zero's sign also
+  flipped fails, as it should.
+- M35 is not drawn. It was placed by hand in the 24-lane activation beat
+  buffer, where it makes a group use the RAM output of an earlier read again
+  instead of its copy, to show that the tests find a reader that relies on a
+  hold of the RAM read port. The activation testbench's q-byte check kills
+  it.
