@@ -42,11 +42,13 @@ top-level tests at `LANES` = 96:
   at one beat per cycle, with illegal codes reported precisely.
 - Per-token absmax INT8 quantization with exact rounding, a 64 KiB scratchpad
   ring, batch 1 to 8 with tile replay from a 48 KiB tile buffer.
-- 41-entry lookup tables per group of four activations, of which each lane
-  keeps the eight pair entries and adds two of them per lookup, 96 lookups
-  per cycle, three rows per lane row for slices of 128 elements or fewer.
+- 41-entry lookup tables per group of four activations, double-buffered in
+  every lane, one mirrored entry selected per lookup, 96 lookups per cycle,
+  three rows per lane row for slices of 128 elements or fewer.
 - Scales per tensor, per row and per row and 128-element group, with the
   compensated FP32 accumulation of the specification and BF16 output.
+  Dequantize returns bundle credits as soon as its queue has room, so it
+  does not hold the array in any scale mode.
 - Precise errors with the outcome of the specification, including the
   commit rule that holds a row block's writes until its last tile is checked
   and the previous block is acknowledged.
@@ -56,14 +58,14 @@ top-level tests at `LANES` = 96:
   in the per-group dequantize.
 - An AXI4-Lite register block whose every ready and valid output is
   registered, so no output of `prs_top` depends combinationally on an input.
+- Every RAM reader takes its word in the cycle after the read, because the
+  macro's read port is not defined on other cycles. The simulation model of
+  `prs_ram_sp` drives X (random data under Verilator) there.
 
 The layout configuration with 24 lookups per cycle (`LANES` = 24) runs the
 same streams in four quarter passes per tile, with the decoder, the
-quantizer and dequantize narrowed to the array's rate, and passes the 24-lane
-subset of the top-level suite (main path, errors, resets, packing change).
-Every top-level test also passes at 24 lanes in both builds
-(`make test-top-l24-full`: 66 in build D and 96 in build R), apart from the
-four listed below in each.
+quantizer and dequantize narrowed to the array's rate. It runs a subset of
+the top-level suite in both builds in CI.
 
 ## Running
 
@@ -78,38 +80,40 @@ make coverage
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each build and width, first on the RTL as shipped, then with the bound checkers of the units in `rtl/prs_top.f`; waivers with their reasons are in `rtl/lint_waivers.vlt` |
-| `make elab` | Yosys reads each build and width and fails on a latch, a combinational loop or input-to-output path, or an undriven or multiply driven net |
-| `make test` | model self-tests, unit testbenches, top-level suites, and the planted test bugs of the unit testbenches |
+| `make elab` | Yosys reads each build and width and fails on a latch (other than the clock gate's model), a combinational loop or input-to-output path, or an undriven or multiply driven net |
+| `make test` | model self-tests, unit testbenches, top-level suites, the planted test bugs of the unit testbenches, and the proofs of `make formal` |
+| `make test RTL_COVERAGE=1` | the same with coverage counters in every simulator, each run writing its data |
+| `make coverage` | reads that data and fails under 90 % of lines or branches of the RTL in build D or build R at 96 lanes, or on a cover point of the test plan that is not hit and not listed (`doc/verification.rst`) |
+| `make formal` | SymbiYosys proofs of beat order through the weight fetch (unbounded), the decoder and gearbox, and the tile buffer (bounded) |
 | `make test-top-l24-full` | every top-level test at `LANES` = 24 in both builds, outside CI |
 | `make test-top-full` | every top-level test on every model, outside CI |
 | `make synth` | full-size synthesis and static timing on ASAP7 (`doc/synthesis.rst`) |
+| `make pnr` | layout of each unit at `LANES` = 24 with the stock OpenROAD flow, outside CI (see Layout) |
+| `make gate` | the synthesized 24-lane netlist in Icarus: one two-bit job from the ring, and a reset from X, outside CI |
 | `make model` | Murphi models of the reorder buffer and tile buffer (needs the `rumur` package) |
-| `make formal` | SymbiYosys proofs |
 | `make mutants` | every planted test bug of `dv/mutants/mutants.tsv`, each on a copy |
 | `make mutants-prove` | the eqy proofs of the planted test bugs marked equivalent |
-| `make pnr` | fails: there is no layout flow yet (see Known issues) |
 
 `make lint` and `make elab` check both builds (`BUILDS`, 0 and 1) at both
-widths (`LANES_ALL`, 96 and 24). `make test` builds three top-level models:
-build D at 96 and 24 lanes and build R at 96 lanes. Build R runs its own
-tests (`dv/tb/test_build_r.py`) and a main-path subset of build D's
-(`R96_TESTS` in the `Makefile`), to keep CI within its time.
+widths (`LANES_ALL`, 96 and 24). `make test` builds four top-level models,
+build D and build R at 96 and 24 lanes. Build D at 96 lanes runs every test.
+Build R at 96 lanes runs its own tests (`dv/tb/test_build_r.py`) and a
+main-path subset of build D's (`R96_TESTS` in the `Makefile`). At 24 lanes
+build D runs `L24_TESTS` (main path, errors, resets, packing change) and
+build R runs `R24_TESTS` (main path, a residual in the padded tail, one
+error, one reset), to keep CI within its time.
 
-The test command runs lint, elab and every step of `make test` in one make
-job pool sized by `nproc`. Each top-level model is built once, in
-`build/tb/r<build>_l<lanes>`, and its tests then run in parallel, one
-simulator process per test, because a failed assertion stops the simulator.
-For build D at 96 lanes every test runs. At 24 lanes the `L24_TESTS` subset
-of the `Makefile` runs: the main path, the error, reset and packing-change
-tests and the sequencer's catching tests. The reset tests run again at four
+The test command runs lint, elab, every step of `make test` and the proofs
+in one make job pool sized by `nproc`. Each top-level model is built once
+and its tests then run in parallel, one simulator process per test, because
+a failed assertion stops the simulator. The reset tests run again at four
 more seeds (`SEEDS`), which change the simulator's random initial values and
 the stimulus. Each unit testbench runs at both widths. The planted test bugs
 of a unit run once its testbench has passed in the same run, the
 sequencer's on 24-lane copies of the whole block after the 24-lane suite,
 and the step fails when an outcome differs from the table
 (`doc/verification.rst`, planted test bugs). Compiler output is cached with
-ccache across the builds of one run, because every build compiles the same
-Verilator runtime and most copies the same model files.
+ccache across the builds of one run.
 
 `make -C dv/tb` runs the top-level suite on its own. It collects the tests of
 every `dv/tb/test_*.py` module, and the `test_build_r*` modules only for
@@ -120,26 +124,24 @@ every `dv/tb/test_*.py` module, and the `test_build_r*` modules only for
 A top-level test listed in `dv/tb/known_issues.txt` that fails is reported
 as a known issue and does not fail `make test`, and a listed test that
 passes is reported as such. The closing line of each suite counts them
-apart, for example `65 passed, 1 known issues, 0 failed`. The listed tests
+apart, for example `69 passed, 2 known issues, 0 failed`. The listed tests
 are:
 
 | Test | Models | Issue |
 |---|---|---|
 | `test_target_port_busy` | all | weight port busy 88.7 % of job cycles against the 90 % target with RVALID withheld on 10 % of cycles |
-| `test_error_weight_slverr` | `LANES` = 24 | with the decoder at the array's rate only about 3 bursts are outstanding when the faulted beat returns, against the test's check of 16; `test_error_weight_sixteen_in_flight` and `test_error_weight_next_job_in_flight` hold R until 16 are out and pass at both widths |
+| `test_group_k_32768_array_idle` | all | a per-group job at K = 32,768 must keep the array use and weight port busy of the per-tensor job of the same shape within one percentage point. Its stream carries 23,894 beats against 21,847 (one scale beat per 128-element group), so both cannot hold at once. Dequantize no longer holds the array (no cycle waits for a credit), and the array waits for the weight stream |
+| `test_error_abort_full_buffers` | `LANES` = 96 | the 96-lane quantizer keeps pace with the data port, so its beat buffer never fills and the test's precondition is not reached |
 | `test_target_port_busy`, `test_port_engine_idle`, `test_target_array_use` | `LANES` = 24 | these check the 96-lane targets; the 24-lane decoder takes at most a quarter of a weight beat per cycle (port busy 23.6 %), and the array use target counts 96 lanes |
 
-`.ci/run` on a clean clone of this tree passed in 939 s (15.7 minutes) on
-the development machine with 8 cores and nothing else running, just above
-the 15 minutes aimed at (1,423 s on the previous tree). With this tree's
-test setup but the RTL before the second narrowing pass, a clean-clone
-`.ci/run` pinned to two cores with `taskset` passed in 3,745 s (62.4
-minutes), just above the 60 minutes aimed at, while other jobs ran on the
-other six cores. The copies
-of the planted test bugs now reuse the cached objects of the product's
-build, because every testbench names its sources relative to its own
-folder. For an array row's copy 102 of 103 objects came from the cache, and
-the build took 18 s of processor time against 232 s for the first build.
+A clean-clone `.ci/run` of this tree, without the last coverage listing,
+ran for 3,131 s (52 minutes) on the 8-core development machine while layout,
+synthesis and gate-level runs shared it (load average about 15). Every suite
+passed (build D at 96 lanes 67 passed and 3 listed, at 24 lanes 18, build R
+at 96 lanes 38 and at 24 lanes 4, the seed suites, every unit testbench, the
+proofs and 35 planted test bugs as the table says), and `make coverage`
+failed on one cover point, `c_pair_prefetch`, which is now listed with its
+reason. Its time on an idle machine and on two cores was not measured.
 
 ## Layout
 
@@ -147,11 +149,11 @@ the build took 18 s of processor time against 232 s for the first build.
 |---|---|
 | `rtl/` | RTL, one folder per unit (`rtl/cor` is the build R correction unit), `.f` file lists, shared includes in `rtl/include` |
 | `include/` | C register header |
-| `dv/` | transaction model, top-level and unit testbenches, bound checkers, mutants |
+| `dv/` | transaction model, top-level, unit and gate-level testbenches, bound checkers, cover points, mutants |
 | `model/` | Murphi protocol models |
 | `formal/` | SymbiYosys proofs |
-| `syn/` | synthesis, timing and elaboration scripts |
-| `doc/` | interface specification, microarchitecture, design review, synthesis notes |
+| `syn/` | synthesis, layout, timing and elaboration scripts, one `config.mk` and one SDC |
+| `doc/` | interface specification, microarchitecture, design review, synthesis and layout notes, verification |
 
 ## Measured results
 
@@ -162,16 +164,16 @@ target figures are the requirement's.
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
 | Weight port busy, five-trit, K = N = 2,048, read latency 180, RVALID withheld on 10 % of cycles | at least 90 % of job cycles | 88.7 % | `make test` (`test_target_port_busy`) |
-| The same with the stalls applied per ID and beats of different IDs interleaved | at least 90 % | 97.1 % | `make test` (`test_target_port_busy`) |
+| The same with the stalls applied per ID and beats of different IDs interleaved | at least 90 % | 97.4 % | `make test` (`test_target_port_busy`) |
 | Port cycles left idle by the engine after the first beat | 0 | 0 in order, 0 with IDs reordered | `make test` (`test_port_engine_idle`) |
 | Array use, three-of-four, K = N = 2,048, read latency 180 | at least 86 of 96 lookups per cycle | 92.1 | `make test` (`test_target_array_use`) |
 | Batch 8 against batch 1, three-of-four, same shape | at most 1.15 times the cycles per token, same weight beats | 0.966 | `make test` (`test_target_batch8`) |
-| Idle array cycles at a packing change, every ordered pair | at most 64 | 20, and 0 at 24 lanes (N = 512) | `make test` (`test_target_packing_change`) |
-| Full-size synthesis, LANES = 96, build D, ASAP7 WC, 575 MHz, on the tree before build R | no negative setup slack | +98.2 ps, 675,506 instances, 27 SRAM macros | `make synth` (`doc/synthesis.rst`) |
-| The same, build R, current tree | no negative setup slack | +140.3 ps, 469,016 instances, 34 SRAM macros (831,209 before the units narrowed) | `make synth BUILD_R=1` |
-| Synthesis of the layout configuration, LANES = 24, build D | no negative setup slack | +156.3 ps, 179,467 instances, 29 SRAM macros (233,535 after the first narrowing pass, 483,796 before) | `make synth LANES=24` |
-| Largest unit of the 24-lane engine | at most 60,000 cells (layout aim) | 44,905 (activation unit) | `make synth LANES=24` |
-| Whole 24-lane engine | near 60,000 cells (layout aim) | 179,467 (missed, see Known issues) | `make synth LANES=24` |
+| Idle array cycles at a packing change, every ordered pair | at most 64 | 20 | `make test` (`test_target_packing_change`) |
+| Full-size synthesis, LANES = 96, build D, ASAP7 WC, 575 MHz | no negative setup slack | +134.7 ps, 453,733 instances, 29 SRAM macros | `make synth` |
+| Synthesis of the layout configuration, LANES = 24, build D | no negative setup slack | +58.9 ps, 211,710 instances, 29 SRAM macros | `make synth LANES=24` |
+| Largest unit of the 24-lane engine | at most about 60,000 cells, to be laid out alone | 52,929 (array), 54,418 (correction unit, build R, unit run) | `make synth LANES=24`, `make synth UNIT=cor BUILD_R=1 LANES=24` |
+| Gate-level job and reset from X, 24-lane netlist | pass | both pass (job 179 s, reset 47 s, 211,710-instance netlist) | `make gate` |
+| Layout, every unit at LANES = 24 | every net routed, no DRC, no negative setup or hold slack at WC and BC | not met, see Physical design | `make pnr` |
 
 The weight port figure cannot reach 90 % under these stalls. The first beat
 comes at cycle 196 (180 of them read latency), the job ends 105 cycles after
@@ -182,74 +184,107 @@ below.
 
 Two further figures are reported by the tests and have no target: a job
 whose activations do not fit the scratchpad beside the previous job's waits
-15,689 cycles for space (`test_scratchpad_wait`), and a batch change between
-queued jobs (1 to 8 and 8 to 1) leaves the array idle for 0 cycles
-(`test_batch_change_queued`).
+15,689 cycles for space (`test_scratchpad_wait`), and a per-group job at
+K = 32,768 leaves the array idle on 8.1 % of its cycles at 96 lanes
+(`test_group_k_32768_array_idle`, 14.9 % before dequantize returned credits
+on room).
+
+The 96-lane synthesis ran on this tree before the decoder's gated registers
+became `prs_gated_reg` instances with the same behaviour, and before the
+correction unit's slice store changed, which build D does not contain. The
+whole engine in build R was not synthesized on this tree at either width.
+Its units pass in their own runs (`doc/synthesis.rst`).
+
+## Physical design
+
+The whole 24-lane engine is far past the 40,000 cells a layout run takes
+whole, so `make pnr` lays it out unit by unit at `LANES` = 24 from one
+`syn/config.mk` and one `syn/constraint.sdc`: `prs_seq`, `prs_wf`, `prs_dec`,
+`prs_act`, `prs_tbl`, `prs_lut` and `prs_dq` in build D and `prs_cor` in
+build R (`make pnr UNIT=<unit>` runs one). A unit passes when every net is
+routed, the router leaves no DRC violation, and setup and hold slack are not
+negative at the WC and BC corners at 575 MHz on the routed netlist with its
+extracted parasitics. Port delays are 40 % of the period at most and 2 % at
+least, taken from a flop on the unit's own clock tree, because the
+neighbouring units launch and capture on the same tree.
+
+| Unit | Run | Instances | Area | Setup WC, BC | Hold WC, BC | Router DRC | Result |
+|---|---|---|---|---|---|---|---|
+| `prs_tbl` | hold margin 0 | 7,167 | 971 um2 | +394.7 ps, +717.5 ps | +21.5 ps, -6.3 ps | 0 | fails hold at BC by 6.3 ps on 70 endpoints, output ports fed straight from flops |
+| `prs_tbl` | hold margin 20 ps | | | | | | stopped in clock tree synthesis: hold repair reached the flow's limit of 1,212 buffers with 1,162 endpoints short, most of them output ports fed straight from flops |
+| `prs_seq`, `prs_dec` | hold margin 0 | | | | | | in detailed routing after about two hours when this tree was committed, no result |
+| `prs_act` | hold margin 20 ps | | | | | | in clock tree synthesis when this tree was committed, no result |
+| `prs_wf`, `prs_lut`, `prs_dq`, `prs_cor` | | | | | | | not run |
+
+Every figure is from `make pnr UNIT=<unit>`, whose script `syn/pnr.sh` reads
+the flow's route metrics and times the routed netlist with `syn/sta.tcl` at
+both corners. The runs above shared an eight-core machine with the test
+suites and synthesis runs (load average about 16), and took 1.8 hours for
+the 7,167 instances of the table builder, several times the rate the flow
+reaches alone. The first table builder run showed that routed wires moved
+short output paths by a few picoseconds past the hold repair, so the repair
+now keeps a margin of 20 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`).
 
 ## Known issues
 
 - The weight port busy target (90 %) is missed with RVALID withheld on 10 % of
   cycles (88.7 %, `test_target_port_busy`, listed in `dv/tb/known_issues.txt`).
-- Area: after two narrowing passes the 24-lane engine is 179,467 cells
-  (`make synth LANES=24`), about three times the roughly 60,000 cells a
-  layout machine routes, so the aim of a whole engine near 60,000 is missed.
-  Every unit is under 45,000 cells (`doc/synthesis.rst`). Further cuts need
-  the datapaths that run at the array's rate to be time-shared.
-- Build D at 96 lanes has not been synthesized whole since build R landed.
-  Build R at 96 lanes passes (+140.3 ps at WC) and every unit passes in its
-  own run at both widths. At 24 lanes in build R the decoder's unit run
-  keeps only +7.0 ps, and the whole engine has not been synthesized in that
-  configuration.
-- The behavioural RAM model holds its read data until the next read, but the
-  platform macro model changes it on every access and drives X on a cycle
-  without one. Dequantize's output buffer, pair store and scale store use
-  read data on later cycles, so they rely on the hold; other units were not
-  checked. No test runs with the macro models (`doc/design_review.rst`,
-  CR-10).
-- Per-group jobs are held by dequantize: a per-group job at K = 32,768 leaves
-  the array idle 14.9 % of its cycles at 96 lanes and 30.8 % at 24 lanes
-  (`test_group_k_32768_array_idle`, which reports the figure and has no
-  target).
-- The array relies on the lookup tables being as the interface defines them,
-  because a lookup adds two pair entries. The assertion `a_entries_add_up`
-  checks every table write in simulation.
-- The activation fetch tracks the address of the head burst from a copy of
-  the job records taken a cycle late, so it relies on a record holding until
-  its job completes. Its assertion `a_tag_addr` is not switched off while a
-  flush is requested.
-- `test_error_abort_full_buffers` infers that the decoder's input buffer and
-  the quantizer's beat buffer are full from port timing, not from the
-  buffers, and `test_packing_batch_reorder` does not check that the port
-  model reordered any response.
-- There is no layout flow: `make pnr` fails, so there is no routed layout, no
-  gate-level test and no hold sign-off. `make synth` reports hold before
-  placement but does not judge it.
-- The simulation model of the clock gate (`prs_clk_gate`) samples its enable
-  on the falling clock edge rather than as a transparent-low latch, so an
-  enable that changes while the clock is low is missed in simulation. The
-  testbenches of the units that use gates drive inputs just after the rising
-  edge.
-- At 24 lanes, with the decoder at the array's rate, `test_error_weight_slverr`
-  sees about 3 bursts in flight when its faulted beat returns (listed); the
-  hold-based tests check 16 in flight. The two-bit and five-trit packings are
-  decoder-bound at 24 lanes by the same ratio as at 96 lanes (16 and 20
-  groups per cycle against 24 lanes).
-- The weight fetch proof in `make formal` is bounded at depth 17. The first
-  reuse of a reorder slot drains at step 19, so the proof does not reach it.
-- Planted test bugs (`doc/verification.rst`): every row runs in `make test`.
-  27 are killed, six are proved equivalent with eqy (`make mutants-prove`,
-  outside CI) and M22 is waived with its reason. M22's argument rests on the
-  dequantize multiplier's readers and was not run again after dequantize
-  changed.
+  The first beat comes at cycle 196 (180 of them read latency), the job ends
+  105 cycles after the last beat, and one cycle in ten is withheld in
+  between, so every engine stays below 90 %. The engine leaves the port idle
+  on no cycle after the first beat.
+- `test_group_k_32768_array_idle` fails at both widths (listed). It asks a
+  per-group job at K = 32,768 to keep the array use and weight port busy of
+  the per-tensor job of the same shape within one percentage point. The
+  per-group stream carries one scale beat per 128-element group (23,894 beats
+  against 21,847), so the job is longer and both figures cannot hold at
+  once: array use 83.9 % against 90.7 % and port busy 91.8 % against 90.7 %
+  at 96 lanes, and 89.5 % against 93.2 % and 24.5 % against 23.3 % at 24
+  lanes. Dequantize no longer holds the array (no cycle waits for a credit).
+  Per-group jobs with small N at batch 1 were not measured, where a newer
+  tile's read can wait up to about 36 cycles for the older tile's pair write.
+- `test_error_abort_full_buffers` fails at 96 lanes (listed): the 96-lane
+  quantizer keeps pace with the data port, so its beat buffer never fills and
+  the test's precondition is not reached. The cover points `c_act_buffer_full`,
+  `c_abort_full_buffers` and `c_reset_error_drain` (a reset while an aborted
+  job drains) are not hit and are listed in `dv/coverage_waivers.txt`.
+- A listed test that fails for another reason than its listing is still
+  reported as a known issue, because the list matches test names only.
+- The layout is not signed off (`make pnr`). The table builder routed with no
+  DRC violation and positive setup slack but misses hold at BC by 6.3 ps,
+  and its second run, with a 20 ps hold margin, ran out of hold buffers in
+  clock tree synthesis. Every output of a unit must hold for the 2 %
+  minimum output delay plus the 50 ps clock uncertainty, about 105 ps with
+  the margin, which costs buffers on the hundreds of output flops of a
+  wide unit. The sequencer, decoder and activation unit runs were stopped
+  before they finished (the first two after about two hours in detailed
+  routing on a loaded machine). The weight fetch, array, dequantize and
+  correction unit have not been laid out.
+- The gate-level tests run without delays (Icarus ignores the cells' timing),
+  on one job shape, and the reset test drives idle peers. They are outside CI.
+- The decoder, gearbox and tile buffer proofs are bounded (depths 6 to 26)
+  and do not reach a third tile of the gearbox or a replay in the four-quarter
+  tile buffer run. PDR on them was stopped undecided. The weight fetch proof
+  is unbounded at two IDs, four slots and two-beat bursts only. No proof
+  covers liveness.
+- The whole engine in build R was not synthesized on this tree at either
+  width, and the 96-lane build D figure predates the decoder's move to
+  `prs_gated_reg`. Hold is printed but not judged by `make synth`.
+- At 96 lanes the array's tables are 78 % of its cells (120,675 of 154,688 in
+  its unit run), and dequantize grew by about 23,000 cells in build R with the
+  side-by-side packed path.
 - Some accumulator bounds are asserted only at the top level, because the
   array and dequantize testbenches drive correction entries and spans past
   the derived limits; inside the adder trees a stage is checked only when its
   input was in range the cycle before.
-- `.ci/run` takes 15.7 minutes on 8 cores and 62.4 minutes on two cores
-  (see Running), so both CI time aims are narrowly missed.
-- `make coverage` has only run on part of the top-level suite, and coverage
-  and formal are not part of CI.
 - Top-level tests with N = 32,768 or 65,536 at batch 4 and 8 run only under
   `PRS_LONG=1`, because the bit-exact model is slow on them.
-- Build R at 24 lanes is tested by the unit testbenches and by
-  `make test-top-l24-full` (outside CI), not by CI's top-level suites.
+- The full 24-lane suites (`make test-top-l24-full`) were not run on this
+  tree. CI runs the `L24_TESTS` and `R24_TESTS` subsets.
+- CI time was measured only on a loaded machine (see Running), so the aims of
+  half an hour on eight cores and 90 minutes on two are not shown to be met.
+  Coverage counters slow the simulations by about 1.35 times.
+- Cover points not hit by any test and listed in `dv/coverage_waivers.txt`:
+  `c_act_buffer_full`, `c_abort_full_buffers`, `c_reset_error_drain`,
+  `c_span_return` and `c_pair_prefetch` (a straddling per-group operation
+  whose lower word is no longer held).
