@@ -405,3 +405,12 @@ use the same columns.
        yet proved.
      - ``make formal`` (decoder, gearbox, tile buffer), and the checkers in
        every unit and top-level run
+   * - CR-25
+     - Coverage and the proofs were not part of CI, and the cover points of
+       the test plan were not written as cover properties.
+     - medium
+     - CI runs the suites with coverage counters and ``make coverage``
+       judges lines and branches of both builds against 90 % and every
+       cover point of ``prs_top_cov`` and the unit checkers. ``make test``
+       runs the proofs.
+     - ``.ci/run`` (``make test RTL_COVERAGE=1``, ``make coverage``)

@@ -565,105 +565,32 @@ each with its reason (``cover <label> <reason>``). A cover property that only
 Measured coverage
 ~~~~~~~~~~~~~~~~~
 
-We ran the CI suites with ``RTL_COVERAGE=1`` on the tree before the shared
-RAM and clock gate models changed, with this section's checker and report
-added. Its RTL is that of the current tree apart from ``prs_ram_sp``,
-``prs_clk_gate`` and the new ``prs_gated_reg``. On the current tree the first
-six top-level tests of a coverage run (``test_batch_limits``,
-``test_n_32768``, ``test_n_65536``, ``test_target_batch8``,
-``test_target_packing_change`` and ``test_worst_accumulator``) all failed with
-output bytes differing from the model, so its figures would not show what the
-suites reach. The build D data are the whole 96-lane
-suite (69 passed, ``test_target_port_busy`` failed as listed), the reset
-tests at the four ``SEEDS`` and the six unit models. The build R data are the
-38 tests of ``R96_TESTS`` (all passed) and the seven unit models. Every unit
-test passed. The 24-lane models were not run.
+A clean-clone ``.ci/run`` of the current tree ran the CI suites with
+``RTL_COVERAGE=1``: build D at 96 lanes (67 passed, 3 listed), the seed
+suites, build R at 96 lanes (38 passed), both 24-lane subsets and every unit
+testbench. ``make coverage`` then gave:
 
-.. list-table:: ``make coverage``, lines and branches per unit
+.. list-table:: ``make coverage`` on the CI run
    :header-rows: 1
 
-   * - Unit
-     - Build D lines
-     - Build D branches
-     - Build R lines
-     - Build R branches
-   * - ``rtl/act``
-     - 663/665
-     - 127/128
-     - 663/665
-     - 127/128
-   * - ``rtl/common``
-     - 31/31
-     - 16/16
-     - 31/31
-     - 16/16
-   * - ``rtl/cor``
-     - none
-     - none
-     - 342/342
-     - 131/132
-   * - ``rtl/dec``
-     - 324/333
-     - 163/180
-     - 330/333
-     - 171/180
-   * - ``rtl/dq``
-     - 656/658
-     - 221/226
-     - 673/675
-     - 227/232
-   * - ``rtl/lut``
-     - 344/348
-     - 113/116
-     - 361/365
-     - 114/118
-   * - ``rtl/seq``
-     - 674/674
-     - 199/200
-     - 618/674
-     - 190/200
-   * - ``rtl/tbl``
-     - 243/245
-     - 26/26
-     - 264/266
-     - 30/30
-   * - ``rtl/wf``
-     - 197/197
-     - 42/42
-     - 197/197
-     - 42/42
-   * - Total
-     - 3,132/3,151 (99.4 %)
-     - 907/934 (97.1 %)
-     - 3,479/3,548 (98.1 %)
-     - 1,048/1,078 (97.2 %)
+   * - Data
+     - Lines
+     - Branches
+   * - build D, 96 lanes
+     - 99.4 % (3,104 of 3,123)
+     - 96.4 % (910 of 944)
+   * - build R, 96 lanes
+     - 98.0 % (3,456 of 3,526)
+     - 96.6 % (1,055 of 1,092)
+   * - 24 lanes, not gated
+     - 98.5 % (3,527 of 3,580)
+     - 98.3 % (1,101 of 1,120)
 
-Continuous assignments carry no line point, so ``prs_act.v``,
-``prs_act_rbuf.v`` (24 lanes only) and similar files have no figure of their
-own. The lines not reached in either build, and why:
-
-- ``prs_dec.v`` (build D, lines 230 to 231, 309, 312 to 314 and 452): the
-  offset and residual parts of a stream, which build D never sees because it
-  rejects AFFINE and RESIDUALS with code 0x08.
-- ``prs_seq_check.v`` (build R, lines 140 to 181 and 196 to 197),
-  ``prs_seq_done.v`` (190 to 192) and ``prs_seq_job.v`` (184 to 193): the
-  descriptor checks after BATCH, a descriptor read error, a failed record
-  write, and the slot's record of a descriptor or activation error.
-  ``R96_TESTS`` holds no such test, and build D reaches every one of these
-  lines.
-- ``prs_lut_ctrl.v`` (277 to 278) and ``prs_tbl.v`` (294 to 295): the step
-  to the next quarter pass, which only 24 lanes take.
-- ``prs_lut_ctrl.v`` (213 to 214): an accumulator read of the second word
-  of a write pair still in the pipeline.
-- ``prs_dec_gearbox.v`` (103 to 105): the guard for a lane third past the
-  third or an empty window.
-- ``prs_act_quant.v`` (331 to 332): the zero fill of group positions past
-  the last, a branch that the parameters alone decide.
-- ``prs_dq_fadd.v`` (122) and ``prs_dq_imul.v`` (84): a rounding carry into
-  the next binade in the adder and the integer multiplier.
-
-``build/coverage/uncovered_D.txt`` and ``uncovered_R.txt`` list every line
-and branch not hit.
+In build R the uncovered code is mostly the sequencer's descriptor checks
+and its failed record write, which only build D's suite exercises, and in
+build D the offset and residual paths of the decoder, which build D never
+takes. ``build/coverage/uncovered_D.txt`` and ``uncovered_R.txt`` list every
+line and branch not hit.
 
 Cover points
 ~~~~~~~~~~~~
@@ -763,7 +690,10 @@ as hit when either build hits it.
      - 158,541, 16,502
      - 71,840, 2,919
 
-Four points are not hit and are listed in ``dv/coverage_waivers.txt``:
+The hit counts above are of an earlier run, on the tree before the RAM and
+clock gate models changed. In the CI run of the current tree every point was
+hit in build D or build R except the five below, which are listed in
+``dv/coverage_waivers.txt``:
 
 - ``c_act_buffer_full`` and ``c_abort_full_buffers``.
   ``test_error_abort_full_buffers`` infers a full quantize buffer from port
@@ -773,6 +703,9 @@ Four points are not hit and are listed in ``dv/coverage_waivers.txt``:
   after the faulted weight beat (``c_reset_weight_error``), before the
   sequencer requests its flush.
 - ``c_span_return`` of ``prs_dq_chk``, whose signal is tied low at 96 lanes.
+- ``c_pair_prefetch`` of ``prs_dq_chk``. In every run the lower word of a
+  straddling per-group operation was still held from the operation before
+  it, so the read ahead of such an operation never happened.
 
 The two buffer points were first defined on the quantize buffer's own count,
 which never fills because every read reserves its room. They were redefined
@@ -828,12 +761,9 @@ so these three are not a like-for-like build comparison. The build D suite
 with counters took 2,422 s on two jobs. ``make coverage`` reads the data of
 both builds in about 4 s.
 
-We have not run the CI command with ``RTL_COVERAGE=1`` on either eight or
-two cores. If its simulations take about 1.35 times as long, the 15.7-minute
-CI run on eight cores grows by roughly five minutes and the 62.4-minute run
-on two cores by roughly twenty, which is close to the 90-minute limit, so
-``make coverage`` is not part of CI yet. ``make lint elab test`` is unchanged
-while ``RTL_COVERAGE`` is unset.
+The CI command with ``RTL_COVERAGE=1`` took 3,131 s on eight cores that
+layout, synthesis and gate-level runs shared (load average about 15). It was
+not timed on an idle machine or on two cores.
 
 Gate-level tests
 ----------------

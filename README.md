@@ -47,8 +47,8 @@ top-level tests at `LANES` = 96:
   three rows per lane row for slices of 128 elements or fewer.
 - Scales per tensor, per row and per row and 128-element group, with the
   compensated FP32 accumulation of the specification and BF16 output.
-  Dequantize returns bundle credits as soon as its queue has room, so it
-  does not hold the array in any scale mode.
+  Dequantize returns bundle credits as soon as its queue has room, and in
+  the per-group jobs measured no array cycle waits for a credit.
 - Precise errors with the outcome of the specification, including the
   commit rule that holds a row block's writes until its last tile is checked
   and the previous block is acknowledged.
@@ -88,7 +88,7 @@ make coverage
 | `make test-top-l24-full` | every top-level test at `LANES` = 24 in both builds, outside CI |
 | `make test-top-full` | every top-level test on every model, outside CI |
 | `make synth` | full-size synthesis and static timing on ASAP7 (`doc/synthesis.rst`) |
-| `make pnr` | layout of each unit at `LANES` = 24 with the stock OpenROAD flow, outside CI (see Layout) |
+| `make pnr` | layout of each unit at `LANES` = 24 with the stock OpenROAD flow, outside CI (see Physical design) |
 | `make gate` | the synthesized 24-lane netlist in Icarus: one two-bit job from the ring, and a reset from X, outside CI |
 | `make model` | Murphi models of the reorder buffer and tile buffer (needs the `rumur` package) |
 | `make mutants` | every planted test bug of `dv/mutants/mutants.tsv`, each on a copy |
