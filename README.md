@@ -212,8 +212,8 @@ neighbouring units launch and capture on the same tree.
 |---|---|---|---|---|---|---|---|
 | `prs_tbl` | hold margin 0 | 7,167 | 971 um2 | +394.7 ps, +717.5 ps | +21.5 ps, -6.3 ps | 0 | fails hold at BC by 6.3 ps on 70 endpoints, output ports fed straight from flops |
 | `prs_tbl` | hold margin 20 ps | | | | | | stopped in clock tree synthesis: hold repair reached the flow's limit of 1,212 buffers with 1,162 endpoints short, most of them output ports fed straight from flops |
-| `prs_seq`, `prs_dec` | hold margin 0 | | | | | | in detailed routing after about two hours when this tree was committed, no result |
-| `prs_act` | hold margin 20 ps | | | | | | in clock tree synthesis when this tree was committed, no result |
+| `prs_seq`, `prs_dec` | hold margin 0 | | | | | | stopped in detailed routing after about two hours, no result |
+| `prs_act` | hold margin 0 | | | | | | stopped in clock tree synthesis, no result |
 | `prs_wf`, `prs_lut`, `prs_dq`, `prs_cor` | | | | | | | not run |
 
 Every figure is from `make pnr UNIT=<unit>`, whose script `syn/pnr.sh` reads
@@ -245,9 +245,7 @@ now keeps a margin of 20 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`).
   tile's read can wait up to about 36 cycles for the older tile's pair write.
 - `test_error_abort_full_buffers` fails at 96 lanes (listed): the 96-lane
   quantizer keeps pace with the data port, so its beat buffer never fills and
-  the test's precondition is not reached. The cover points `c_act_buffer_full`,
-  `c_abort_full_buffers` and `c_reset_error_drain` (a reset while an aborted
-  job drains) are not hit and are listed in `dv/coverage_waivers.txt`.
+  the test's precondition is not reached.
 - A listed test that fails for another reason than its listing is still
   reported as a known issue, because the list matches test names only.
 - The layout is not signed off (`make pnr`). The table builder routed with no
@@ -285,6 +283,7 @@ now keeps a margin of 20 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`).
   half an hour on eight cores and 90 minutes on two are not shown to be met.
   Coverage counters slow the simulations by about 1.35 times.
 - Cover points not hit by any test and listed in `dv/coverage_waivers.txt`:
-  `c_act_buffer_full`, `c_abort_full_buffers`, `c_reset_error_drain`,
-  `c_span_return` and `c_pair_prefetch` (a straddling per-group operation
-  whose lower word is no longer held).
+  `c_act_buffer_full` and `c_abort_full_buffers` (a full quantize beat
+  buffer), `c_reset_error_drain` (a reset while an aborted job drains),
+  `c_span_return` (tied low at 96 lanes) and `c_pair_prefetch` (a straddling
+  per-group operation whose lower word is no longer held).
