@@ -94,6 +94,12 @@ The whole engine, measured by ``make synth``:
      - 55,978
      - 29
      - +58.9 ps, +676.2 ps
+   * - LANES = 24, build R
+     - current
+     - 284,356
+     - 72,160
+     - 34
+     - -39.0 ps (fails), not read
    * - LANES = 96, build D
      - current, before the decoder's gated registers
      - 453,733
@@ -137,7 +143,10 @@ The whole engine, measured by ``make synth``:
      - 27
      - +98.2 ps, +202.2 ps
 
-No setup endpoint fails in any of them. Every hold failure is on a short path
+The 24-lane build R run fails setup at WC by 39.0 ps, from the decoder
+gearbox's tile shape pointer into the decoder's group counter (37 cells).
+In that run the array is 63,320 cells, above the aim of about 60,000 per
+unit. No setup endpoint fails in the other runs. Every hold failure is on a short path
 that waits for hold buffers in layout. No memory over 4,096 bits is left in
 flops.
 

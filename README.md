@@ -192,8 +192,8 @@ on room).
 The 96-lane synthesis ran on this tree before the decoder's gated registers
 became `prs_gated_reg` instances with the same behaviour, and before the
 correction unit's slice store changed, which build D does not contain. The
-whole engine in build R was not synthesized on this tree at either width.
-Its units pass in their own runs (`doc/synthesis.rst`).
+whole engine in build R at 24 lanes fails setup by 39.0 ps (see Known
+issues).
 
 ## Physical design
 
@@ -265,9 +265,13 @@ now keeps a margin of 20 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`).
   tile buffer run. PDR on them was stopped undecided. The weight fetch proof
   is unbounded at two IDs, four slots and two-beat bursts only. No proof
   covers liveness.
-- The whole engine in build R was not synthesized on this tree at either
-  width, and the 96-lane build D figure predates the decoder's move to
-  `prs_gated_reg`. Hold is printed but not judged by `make synth`.
+- `make synth LANES=24 BUILD_R=1` fails setup at WC by 39.0 ps, from the
+  decoder gearbox's tile shape pointer into the decoder's group counter
+  (37 cells), a path that kept only +7.0 ps in the decoder's own run. In the
+  same run (284,356 instances) the array is 63,320 cells, above the aim of
+  about 60,000 per unit. The 96-lane build R run had not ended when this
+  tree was committed, and the 96-lane build D figure predates the decoder's
+  move to `prs_gated_reg`. Hold is printed but not judged by `make synth`.
 - At 96 lanes the array's tables are 78 % of its cells (120,675 of 154,688 in
   its unit run), and dequantize grew by about 23,000 cells in build R with the
   side-by-side packed path.
