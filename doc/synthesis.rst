@@ -99,7 +99,7 @@ The whole engine, measured by ``make synth``:
      - 284,356
      - 72,160
      - 34
-     - -39.0 ps (fails), not read
+     - -39.0 ps (fails), +674.8 ps
    * - LANES = 96, build D
      - current, before the decoder's gated registers
      - 453,733
