@@ -134,14 +134,12 @@ are:
 | `test_error_abort_full_buffers` | `LANES` = 96 | the 96-lane quantizer keeps pace with the data port, so its beat buffer never fills and the test's precondition is not reached |
 | `test_target_port_busy`, `test_port_engine_idle`, `test_target_array_use` | `LANES` = 24 | these check the 96-lane targets; the 24-lane decoder takes at most a quarter of a weight beat per cycle (port busy 23.6 %), and the array use target counts 96 lanes |
 
-A clean-clone `.ci/run` of this tree, without the last coverage listing,
-ran for 3,131 s (52 minutes) on the 8-core development machine while layout,
-synthesis and gate-level runs shared it (load average about 15). Every suite
-passed (build D at 96 lanes 67 passed and 3 listed, at 24 lanes 18, build R
-at 96 lanes 38 and at 24 lanes 4, the seed suites, every unit testbench, the
-proofs and 35 planted test bugs as the table says), and `make coverage`
-failed on one cover point, `c_pair_prefetch`, which is now listed with its
-reason. Its time on an idle machine and on two cores was not measured.
+A clean-clone `.ci/run` of this tree's RTL passed in 2,368 s (39.5
+minutes) on the 8-core development machine while two synthesis runs shared
+it: build D at 96 lanes 67 passed and 3 listed, at 24 lanes 18, build R at
+96 lanes 38 and at 24 lanes 4, the seed suites, every unit testbench, the
+proofs, 35 planted test bugs as the table says (28 killed), and
+`make coverage`. It was not timed on an idle machine or on two cores.
 
 ## Layout
 
@@ -283,8 +281,9 @@ now keeps a margin of 20 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`).
   `PRS_LONG=1`, because the bit-exact model is slow on them.
 - The full 24-lane suites (`make test-top-l24-full`) were not run on this
   tree. CI runs the `L24_TESTS` and `R24_TESTS` subsets.
-- CI time was measured only on a loaded machine (see Running), so the aims of
-  half an hour on eight cores and 90 minutes on two are not shown to be met.
+- CI took 39.5 minutes on eight cores with two synthesis runs beside it (see
+  Running), against an aim of half an hour, and was not timed on two cores,
+  where the aim is 90 minutes.
   Coverage counters slow the simulations by about 1.35 times.
 - Cover points not hit by any test and listed in `dv/coverage_waivers.txt`:
   `c_act_buffer_full` and `c_abort_full_buffers` (a full quantize beat
