@@ -2,7 +2,11 @@
 # Times are in picoseconds, the unit of the ASAP7 libraries.
 set clk_period 1739
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+# Setup keeps 50 ps for jitter and for the wire estimate before routing.
+# Hold is checked on propagated clocks, so skew is already in the arrival
+# times and 10 ps is left for on-chip variation between launch and capture.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 10 [get_clocks clk]
 
 # PORT DELAYS
 # The AXI peers and the neighbouring units are registered, so 40 % of the
