@@ -62,10 +62,11 @@ Setup
   are mapped by ABC as well.
 - Synthesis is hierarchical. Modules above the platform's keep size (1,000
   NAND2 equivalents) stay separate, which gives the cell count per unit in ``timing.rpt``.
-- The clock is 1,739 ps (575 MHz) with 50 ps uncertainty. Every input and
-  output has a maximum delay of 40 % of the period, a minimum input delay of
-  20 ps and a minimum output delay of -20 ps. ``rst_n`` is a false path
-  because it only drives the asynchronous pins of the reset synchronizer.
+- The clock is 1,739 ps (575 MHz) with 50 ps setup and 10 ps hold
+  uncertainty. Every input and output has a maximum delay of 40 % of the
+  period, a minimum input delay of 2 % and a minimum output delay of -2 %
+  (35 ps). ``rst_n`` is a false path at the top because it only drives the
+  asynchronous pins of the reset synchronizer.
 
 Before placement the clocks are ideal and there are no wire parasitics. The
 reset nets are unbuffered, so recovery and removal checks are turned off and

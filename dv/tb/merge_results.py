@@ -10,14 +10,15 @@ CONDITIONS = ("BUILD_R", "LANES")
 
 
 def load_known_issues(path, config):
-    """Reasons of the listed tests that apply to this build and width.
+    """Expected failure text and reason of the listed tests for this model.
 
-    A line is a test name, optional BUILD_R=<n> and LANES=<n> conditions, and
-    the reason. A line without conditions holds for every model.
+    A line is a test name, optional BUILD_R=<n> and LANES=<n> conditions, the
+    text its failure message must contain in double quotes, and the reason. A
+    line without conditions holds for every model.
     """
     issues = {}
     with open(path) as handle:
-        for line in handle:
+        for number, line in enumerate(handle, 1):
             line = line.strip()
             if not line or line.startswith("#"):
                 continue
@@ -27,10 +28,14 @@ def load_known_issues(path, config):
             while rest and rest[0].split("=")[0] in CONDITIONS and "=" in rest[0]:
                 key, _, value = rest.pop(0).partition("=")
                 conditions[key] = value
-            if not rest:
-                raise SystemExit(f"{path}: {name} is listed without a reason")
+            text = " ".join(rest)
+            if not text.startswith('"') or text.count('"') < 2:
+                raise SystemExit(f"{path}:{number}: {name} gives no expected failure text in double quotes")
+            expected, _, reason = text[1:].partition('"')
+            if not expected or not reason.strip():
+                raise SystemExit(f"{path}:{number}: {name} is listed without a failure text or a reason")
             if all(config.get(key) == value for key, value in conditions.items()):
-                issues[name] = " ".join(rest)
+                issues[name] = (expected, reason.strip())
     return issues
 
 
@@ -81,12 +86,17 @@ def main():
         if detail is not None:
             out.append(detail)
 
-        if name in issues and state == "failed":
+        # A listed test counts as known only when it fails the listed way
+        expected = issues[name][0] if name in issues else None
+        message = detail.get("message", "") if detail is not None else ""
+        if expected is not None and state == "failed" and expected in message:
             ET.SubElement(out, "properties").append(
-                ET.Element("property", name=KNOWN_ISSUE, value=issues[name]))
+                ET.Element("property", name=KNOWN_ISSUE, value=issues[name][1]))
             state, label = "known", "KNOWN ISSUE"
             known.append(name)
-        elif name in issues:
+        elif expected is not None and state == "failed":
+            label = f'FAIL (listed as a known issue, but the failure lacks "{expected}")'
+        elif expected is not None:
             label = "PASS (listed as a known issue, take it off the list)"
         else:
             label = "PASS" if state == "passed" else "FAIL"
@@ -96,7 +106,7 @@ def main():
     ET.ElementTree(suite).write(args.out)
     print(f"{counts['passed']} passed, {counts['known']} known issues, {counts['failed']} failed")
     for name in known:
-        print(f"  known issue {name}: {issues[name]}")
+        print(f"  known issue {name}: {issues[name][1]}")
     for name, reason in issues.items():
         if name not in tests:
             print(f"  listed as a known issue but not run: {name}")

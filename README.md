@@ -121,9 +121,10 @@ every `dv/tb/test_*.py` module, and the `test_build_r*` modules only for
 `SOURCE_ROOT` (a copy of the tree to build from), `LANES`, `BUILD_R`, `SEED`,
 `JOBS` and `PRS_LONG=1` (adds the `test_long_*` tests).
 
-A top-level test listed in `dv/tb/known_issues.txt` that fails is reported
-as a known issue and does not fail `make test`, and a listed test that
-passes is reported as such. The closing line of each suite counts them
+A top-level test listed in `dv/tb/known_issues.txt` that fails with the
+failure text given on its line is reported as a known issue and does not
+fail `make test`. A listed test that fails with another message fails the
+suite, and a listed test that passes is reported as such. The closing line of each suite counts them
 apart, for example `69 passed, 2 known issues, 0 failed`. The listed tests
 are:
 
@@ -244,8 +245,6 @@ now keeps a margin of 20 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`).
 - `test_error_abort_full_buffers` fails at 96 lanes (listed): the 96-lane
   quantizer keeps pace with the data port, so its beat buffer never fills and
   the test's precondition is not reached.
-- A listed test that fails for another reason than its listing is still
-  reported as a known issue, because the list matches test names only.
 - The layout is not signed off (`make pnr`). The table builder routed with no
   DRC violation and positive setup slack but misses hold at BC by 6.3 ps,
   and its second run, with a 20 ps hold margin, ran out of hold buffers in
