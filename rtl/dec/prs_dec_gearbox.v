@@ -57,6 +57,45 @@ module prs_dec_gearbox #(
   output reg [1:0] tile_count;
   output reg [1:0] sub_row;
 
+  // GROUPS A SUB-ROW TAKES
+  function automatic [1:0] row_count(input is_packed, input [8:0] rows);
+    begin
+      row_count = !is_packed ? 2'd1 : (rows >= 9'd3) ? 2'd3 : rows[1:0];
+    end
+  endfunction
+
+  function automatic [7:0] sub_need(input [6:0] groups, input is_packed, input [1:0] rows,
+                                    input [1:0] index);
+    reg [7:0] start;
+    reg [7:0] first_third;
+    reg [7:0] need_third;
+    reg [8:0] need_ahead;
+    reg [8:0] need_reach;
+    reg [7:0] need_low;
+    reg [7:0] need_high;
+    integer run_index;
+    begin
+      start = LANES[7:0] * {6'd0, index};
+      first_third = {5'd0, start[7:5]};
+      sub_need = 8'd0;
+      for (run_index = 0; run_index < RUNS; run_index = run_index + 1) begin
+        need_third = first_third + run_index[7:0];
+        need_ahead = {1'b0, start} - {1'b0, need_third[2:0], 5'd0};
+        need_low   = need_ahead[8] ? 8'd0 : need_ahead[7:0];
+        need_reach = {1'b0, start} + LANES[8:0] - {1'b0, need_third[2:0], 5'd0};
+        need_high  = need_reach[8] ? 8'd0 : (need_reach > 9'd32) ? 8'd32 : need_reach[7:0];
+        if (need_third < 8'd3 && need_low < need_high && need_third < {6'd0, rows} &&
+            {1'b0, groups} > need_low) begin
+          sub_need = sub_need + (({1'b0, groups} < need_high) ? {1'b0, groups} : need_high) - need_low;
+        end
+      end
+      if (!is_packed) begin
+        sub_need = ({1'b0, groups} <= start) ? 8'd0 :
+                   ({1'b0, groups} - start > LANES[7:0]) ? LANES[7:0] : {1'b0, groups} - start;
+      end
+    end
+  endfunction
+
   // TILE SHAPES
   reg [6:0] shape_groups[0:1];
   reg shape_packed[0:1];
@@ -70,7 +109,7 @@ module prs_dec_gearbox #(
   wire [6:0] head_groups = shape_groups[shape_rd];
   wire head_packed = shape_packed[shape_rd];
   wire [8:0] rows_now = in_tile ? rows_left : shape_rows[shape_rd];
-  wire [1:0] lr_rows = !head_packed ? 2'd1 : (rows_now >= 9'd3) ? 2'd3 : rows_now[1:0];
+  wire [1:0] lr_rows = row_count(head_packed, rows_now);
   wire tile_done = (rows_now == {7'd0, lr_rows});
   wire [1:0] sub_index = (SUBS == 1) ? 2'd0 : sub_row;
   wire row_last = (sub_index == LAST_SUB);
@@ -79,7 +118,6 @@ module prs_dec_gearbox #(
   // Each lane third of the sub-row takes the next groups of the queue, so
   // third r reads the queue shifted by the empty lanes of the thirds before it.
   wire [7:0] window = LANES[7:0] * {6'd0, sub_index};
-  reg [7:0] need;
   reg [7:0] skip[0:RUNS-1];
   integer r;
   reg [7:0] third;
@@ -91,7 +129,6 @@ module prs_dec_gearbox #(
   reg [7:0] empty;
 
   always @(*) begin
-    need  = 8'd0;
     empty = 8'd0;
     for (r = 0; r < RUNS; r = r + 1) begin
       skip[r] = empty;
@@ -110,14 +147,20 @@ module prs_dec_gearbox #(
       end else begin
         used = high - low;
       end
-      need  = need + used;
       empty = empty + (high - low) - used;
     end
-    if (!head_packed) begin
-      need = ({1'b0, head_groups} <= window) ? 8'd0 :
-             ({1'b0, head_groups} - window > LANES[7:0]) ? LANES[7:0] : {1'b0, head_groups} - window;
-    end
   end
+
+  // The head's need is a register set one cycle ahead for the state the head
+  // moves to, so the room test and the decoder's issue start from flops.
+  reg [7:0] need;  // groups the head sub-row takes
+  reg [7:0] shape_need[0:1];  // first sub-row of each held shape
+
+  wire [8:0] rows_next = rows_now - {7'd0, lr_rows};
+  wire [1:0] index_next = (SUBS == 1) ? 2'd0 : sub_index + 2'd1;
+  wire [7:0] need_in = sub_need(in_group_count, in_packed, row_count(in_packed, in_rows), 2'd0);
+  wire [7:0] need_row = sub_need(head_groups, head_packed, row_count(head_packed, rows_next), 2'd0);
+  wire [7:0] need_sub = sub_need(head_groups, head_packed, lr_rows, index_next);
 
   // QUEUE
   // A first sub-row goes to the output or, while a lane row is offered, to the
@@ -234,8 +277,30 @@ module prs_dec_gearbox #(
     end
   end
 
+  // NEED
+  // While the next head is still to be pushed, the need of the shape at the
+  // input is taken on every cycle, so the select does not wait for the push.
+  wire next_from_input = (tile_count == 2'd0) || ((tile_count == 2'd1) && shape_pop);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      need <= 8'd0;
+    end else if (clear) begin
+      need <= 8'd0;
+    end else if (next_from_input) begin
+      need <= need_in;
+    end else if (shape_pop) begin
+      need <= shape_need[!shape_rd];
+    end else if (fire && row_last) begin
+      need <= need_row;
+    end else if (fire) begin
+      need <= need_sub;
+    end
+  end
+
   always @(posedge clk) begin
     if (shape_push) begin
+      shape_need[shape_wr]   <= need_in;
       shape_groups[shape_wr] <= in_group_count;
       shape_packed[shape_wr] <= in_packed;
       shape_rows[shape_wr]   <= in_rows;
