@@ -1,6 +1,7 @@
 // Bound checker of the span accumulate stage.
 module prs_lut_acc_chk #(
     parameter integer ACC_W   = 32,
+    parameter integer SUM_W   = 32,
     parameter integer FRAC_W  = 0,
     parameter integer CORRECT = 0
 ) (
@@ -14,6 +15,9 @@ module prs_lut_acc_chk #(
     input wire               start_s7,
     input wire               new_a_s7,
     input wire               straddle_s7,
+    input wire [3*SUM_W-1:0] picked_s7,
+    input wire [3*SUM_W-1:0] term_s7,
+    input wire [3*SUM_W-1:0] row_sum_s7,
     input wire               prs_lut_sp_valid,
     input wire [        2:0] prs_lut_sp_mask,
     input wire [3*ACC_W-1:0] prs_lut_sp_value,
@@ -23,7 +27,6 @@ module prs_lut_acc_chk #(
 
   localparam integer ROW_SUM_W = 23;  // K = 32,768
   localparam integer THIRD_W = 15;
-  localparam integer FIXED_W = 26;  // build R sums stay below 2^25
 
   // ACCUMULATOR PORT
   a_port_exclusive :
@@ -51,28 +54,48 @@ module prs_lut_acc_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (prs_lut_sp_valid && (prs_lut_sp_mask == 3'b000)) |-> prs_lut_sp_end);
 
-  // PARTIAL SUM WIDTHS
-  // A value must be the sign extension of its stated width. With corrections
-  // both kinds of span have the same bound.
+  // ROW SUMS
+  // The row sums are formed in SUM_W bits, so no add may wrap there.
   genvar position;
   generate
-    for (position = 0; position < 3; position = position + 1) begin : g_position
-      wire [ACC_W-1:0] value = prs_lut_sp_value[position*ACC_W+:ACC_W];
-      wire [ACC_W-1:0] top_row = value >> (FRAC_W + ROW_SUM_W - 1);
-      wire [ACC_W-1:0] top_third = value >> (FRAC_W + THIRD_W - 1);
-      wire fits_row = (top_row == 0) || (top_row == ({ACC_W{1'b1}} >> (FRAC_W + ROW_SUM_W - 1)));
-      wire fits_third = (top_third == 0)
-          || (top_third == ({ACC_W{1'b1}} >> (FRAC_W + THIRD_W - 1)));
-      wire [ACC_W-1:0] top_fixed = value >> (FRAC_W + FIXED_W - 1);
-      wire fits_fixed = (top_fixed == 0)
-          || (top_fixed == ({ACC_W{1'b1}} >> (FRAC_W + FIXED_W - 1)));
+    for (position = 0; position < 3; position = position + 1) begin : g_sum
+      wire [SUM_W-1:0] picked = picked_s7[position*SUM_W+:SUM_W];
+      wire [SUM_W-1:0] term = term_s7[position*SUM_W+:SUM_W];
+      wire [SUM_W-1:0] sum = row_sum_s7[position*SUM_W+:SUM_W];
+      wire [  SUM_W:0] wide = {picked[SUM_W-1], picked} + {term[SUM_W-1], term};
 
-      a_value_width :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          (prs_lut_sp_valid && prs_lut_sp_mask[position]) |->
-          ((CORRECT != 0) ? fits_fixed : $past(
-          group_s8
-      ) ? fits_third : fits_row));
+      a_sum_exact :
+      assert property (@(posedge clk) disable iff (!rst_n) valid_s7 |-> (wide == {
+        sum[SUM_W-1], sum
+      }));
+    end
+  endgenerate
+
+  // PARTIAL SUM WIDTHS
+  // A build D value must be the sign extension of its stated width. A build R
+  // span is the sign extension of its SUM_W-bit sum, whose adds are checked
+  // above.
+  generate
+    if (CORRECT == 0) begin : g_widths
+      for (position = 0; position < 3; position = position + 1) begin : g_position
+        wire [ACC_W-1:0] value = prs_lut_sp_value[position*ACC_W+:ACC_W];
+        wire [ACC_W-1:0] top_row = value >> (FRAC_W + ROW_SUM_W - 1);
+        wire [ACC_W-1:0] top_third = value >> (FRAC_W + THIRD_W - 1);
+        wire fits_row = (top_row == 0) || (top_row == ({ACC_W{1'b1}} >> (FRAC_W + ROW_SUM_W - 1)));
+        wire fits_third = (top_third == 0)
+            || (top_third == ({ACC_W{1'b1}} >> (FRAC_W + THIRD_W - 1)));
+
+        a_value_width :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            (prs_lut_sp_valid && prs_lut_sp_mask[position]) |->
+            ($past(
+            group_s8
+        ) ? fits_third : fits_row));
+      end
+    end else begin : g_no_widths
+      /* verilator lint_off UNUSEDSIGNAL */  // build R spans are checked by their adds
+      wire unused_spans = |{prs_lut_sp_value, group_s8};
+      /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate
 
@@ -80,6 +103,7 @@ endmodule
 
 bind prs_lut_acc prs_lut_acc_chk #(
     .ACC_W  (ACC_W),
+    .SUM_W  (SUM_W),
     .FRAC_W (FRAC_W),
     .CORRECT(CORRECT)
 ) u_prs_lut_acc_chk (
@@ -93,6 +117,9 @@ bind prs_lut_acc prs_lut_acc_chk #(
     .start_s7        (start_s7),
     .new_a_s7        (new_a_s7),
     .straddle_s7     (straddle_s7),
+    .picked_s7       ({g_sum[2].picked, g_sum[1].picked, g_sum[0].picked}),
+    .term_s7         ({g_sum[2].term, g_sum[1].term, g_sum[0].term}),
+    .row_sum_s7      (row_sum),
     .prs_lut_sp_valid(prs_lut_sp_valid),
     .prs_lut_sp_mask (prs_lut_sp_mask),
     .prs_lut_sp_value(prs_lut_sp_value),

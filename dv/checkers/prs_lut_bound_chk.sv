@@ -2,6 +2,7 @@
 module prs_lut_bound_chk #(
     parameter integer LANES   = 96,
     parameter integer ACC_W   = 32,
+    parameter integer SUM_W   = 32,
     parameter integer FRAC_W  = 0,
     parameter integer CORRECT = 0,
     parameter integer VAL_W   = 10,
@@ -24,9 +25,9 @@ module prs_lut_bound_chk #(
     input wire [       PART_W-1:0] part_1_s7,
     input wire [       PART_W-1:0] part_2_s7,
     input wire                     direct_s7,
-    input wire [      8*ACC_W-1:0] current_word,
+    input wire [      8*SUM_W-1:0] current_word,
     input wire                     ram_we,
-    input wire [      8*ACC_W-1:0] ram_wdata,
+    input wire [      8*SUM_W-1:0] ram_wdata,
     input wire                     prs_lut_sp_valid,
     input wire [              2:0] prs_lut_sp_mask,
     input wire [      3*ACC_W-1:0] prs_lut_sp_value,
@@ -65,9 +66,9 @@ module prs_lut_bound_chk #(
     return 1'b1;
   endfunction
 
-  function automatic bit word_fits(input logic [8*ACC_W-1:0] word);
+  function automatic bit word_fits(input logic [8*SUM_W-1:0] word);
     for (int row = 0; row < 8; row++) begin
-      if (!bounded(longint'($signed(word[row*ACC_W+:ACC_W])), ROW_MAX)) return 1'b0;
+      if (!bounded(longint'($signed(word[row*SUM_W+:SUM_W])), ROW_MAX)) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -196,6 +197,7 @@ endmodule
 bind prs_lut prs_lut_bound_chk #(
     .LANES  (LANES),
     .ACC_W  (ACC_W),
+    .SUM_W  (SUM_W),
     .FRAC_W (FRAC_W),
     .CORRECT(CORRECT),
     .VAL_W  (PRS_TBL_VAL_W),

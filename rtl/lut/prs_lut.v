@@ -41,6 +41,9 @@ module prs_lut #(
 
   localparam integer ACC_W = (BUILD_R != 0) ? PRS_ACC_W_R : PRS_ACC_W_D;
   localparam integer FRAC_W = (BUILD_R != 0) ? PRS_ACC_FRAC_R : 0;
+  // A build R row sum stays under 2^25 in magnitude, so 26 integer bits and
+  // the fraction hold every sum and correction entry inside the array.
+  localparam integer SUM_W = (BUILD_R != 0) ? 26 + FRAC_W : ACC_W;
   localparam integer LANE_W = 7;
   localparam integer ROW_W = 8;
   localparam integer ACC_ADDR_W = 8;
@@ -99,12 +102,13 @@ module prs_lut #(
   localparam integer CORRECT = (BUILD_R != 0) ? 1 : 0;
   wire               prs_lut_cv_ok;
   wire               prs_lut_cv_take;
-  wire [3*ACC_W-1:0] prs_lut_cv_s5;
+  wire [3*SUM_W-1:0] prs_lut_cv_s5;
 
   generate
     if (CORRECT != 0) begin : g_cv
       prs_lut_cv #(
-          .ENTRY_W(3 * ACC_W)
+          .ACC_W(ACC_W),
+          .SUM_W(SUM_W)
       ) u_cv (
           .clk             (clk),
           .rst_n           (rst_n),
@@ -119,7 +123,7 @@ module prs_lut #(
     end else begin : g_no_cv
       assign prs_lut_cv_ready = 1'b1;
       assign prs_lut_cv_ok    = 1'b1;
-      assign prs_lut_cv_s5    = {(3 * ACC_W) {1'b0}};
+      assign prs_lut_cv_s5    = {(3 * SUM_W) {1'b0}};
 
       /* verilator lint_off UNUSEDSIGNAL */  // no correction unit in build D
       wire unused_cv = |{prs_cor_cv_valid, prs_cor_cv_data, prs_lut_cv_take};
@@ -309,6 +313,7 @@ module prs_lut #(
   // ACCUMULATE AND SPANS
   prs_lut_acc #(
       .ACC_W     (ACC_W),
+      .SUM_W     (SUM_W),
       .QUARTERS  (QUARTERS),
       .FRAC_W    (FRAC_W),
       .THIRD_W   (PRS_THIRD_SUM_W),

@@ -1,6 +1,7 @@
 // Span accumulate: slice sums, row accumulators and span bundles.
 module prs_lut_acc #(
     parameter integer ACC_W      = 32,
+    parameter integer SUM_W      = 32,  // accumulator bits the sums need
     parameter integer QUARTERS   = 1,   // passes per tile and token
     parameter integer FRAC_W     = 0,   // fraction bits of the accumulators
     parameter integer THIRD_W    = 15,
@@ -35,7 +36,7 @@ module prs_lut_acc #(
     // segment sums at s6, one per lane third of the lanes in use
     input  wire [ 3*THIRD_W-1:0] prs_lut_third_s6,
     // correction entries of the lane row at s5 (build R)
-    input  wire [   3*ACC_W-1:0] prs_lut_cv_s5,
+    input  wire [   3*SUM_W-1:0] prs_lut_cv_s5,
     // spans
     output reg                   prs_lut_sp_valid,
     output reg  [           2:0] prs_lut_sp_mask,
@@ -46,7 +47,7 @@ module prs_lut_acc #(
 );
 
   localparam integer ROWS_PER_WORD = 8;
-  localparam integer WORD_W = ROWS_PER_WORD * ACC_W;
+  localparam integer WORD_W = ROWS_PER_WORD * SUM_W;
   localparam integer SLICE_W = THIRD_W + 2;  // three thirds of one row
   localparam integer PART_W = (CORRECT != 0) ? ACC_W : SLICE_W;  // fixed point in build R
   localparam QUARTERED = (QUARTERS > 1);
@@ -128,7 +129,7 @@ module prs_lut_acc #(
   wire [WORD_W-1:0] ram_wdata = write_a_valid_s9 ? write_a_data_s9 : write_b_data_s10;
   wire [WORD_W-1:0] ram_rdata;
 
-  // A build R word of 320 bits is padded to whole macro columns, because a
+  // A build R word of 280 bits is padded to whole macro columns, because a
   // RAM of this size cannot be built from flops.
   generate
     if (RAM_W == WORD_W) begin : g_ram
@@ -196,50 +197,64 @@ module prs_lut_acc #(
 
   wire [  PART_W-1:0] row_part;
   wire [3*PART_W-1:0] third_part;
+  wire [ 3*SUM_W-1:0] correction_s6;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // for the top-level bound checker
   wire [ 3*ACC_W-1:0] entry_s6;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // CORRECTIONS
   // In build R each third adds its entry of the lane row, and the row sum of
   // an unpacked tile adds all three. The entries' sum is formed a stage early
-  // so that each part is one carry-save add of four operands.
+  // so that each part is one carry-save add of four operands. Parts are
+  // formed in SUM_W bits and carried sign-extended to ACC_W.
+  genvar third;
   generate
     if (CORRECT != 0) begin : g_correct
-      reg [3*ACC_W-1:0] cv_s6;
-      reg [  ACC_W-1:0] cv_row_s6;
+      reg  [3*SUM_W-1:0] cv_s6;
+      reg  [  SUM_W-1:0] cv_row_s6;
+      wire [  SUM_W-1:0] row_fixed;
 
       always @(posedge clk) begin
         cv_s6 <= prs_lut_cv_s5;
-        cv_row_s6 <= prs_lut_cv_s5[0*ACC_W+:ACC_W] + prs_lut_cv_s5[1*ACC_W+:ACC_W]
-            + prs_lut_cv_s5[2*ACC_W+:ACC_W];
+        cv_row_s6 <= prs_lut_cv_s5[0*SUM_W+:SUM_W] + prs_lut_cv_s5[1*SUM_W+:SUM_W]
+            + prs_lut_cv_s5[2*SUM_W+:SUM_W];
       end
 
-      assign entry_s6 = cv_s6;
+      assign correction_s6 = cv_s6;
+
+      for (third = 0; third < 3; third = third + 1) begin : g_entry
+        wire [SUM_W-1:0] entry = cv_s6[third*SUM_W+:SUM_W];
+        assign entry_s6[third*ACC_W+:ACC_W] = {{(ACC_W - SUM_W) {entry[SUM_W-1]}}, entry};
+      end
 
       prs_lut_fix_add #(
           .TERM_W(SLICE_W),
-          .ACC_W (ACC_W),
+          .ACC_W (SUM_W),
           .FRAC_W(FRAC_W)
       ) u_row_add (
           .term_0    (segment[0*SLICE_W+:SLICE_W]),
           .term_1    (segment[1*SLICE_W+:SLICE_W]),
           .term_2    (segment[2*SLICE_W+:SLICE_W]),
           .correction(cv_row_s6),
-          .sum       (row_part)
+          .sum       (row_fixed)
       );
+
+      assign row_part = {{(PART_W - SUM_W) {row_fixed[SUM_W-1]}}, row_fixed};
     end else begin : g_plain
       wire [SLICE_W-1:0] row_sum = segment[0*SLICE_W+:SLICE_W] + segment[1*SLICE_W+:SLICE_W]
           + segment[2*SLICE_W+:SLICE_W];
 
-      assign row_part = row_sum;
-      assign entry_s6 = {(3 * ACC_W) {1'b0}};
+      assign row_part      = row_sum;
+      assign correction_s6 = {(3 * SUM_W) {1'b0}};
+      assign entry_s6      = {(3 * ACC_W) {1'b0}};
 
       /* verilator lint_off UNUSEDSIGNAL */  // build D has no corrections
-      wire unused_cv = |{prs_lut_cv_s5, entry_s6};
+      wire unused_cv = |{prs_lut_cv_s5, correction_s6};
       /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate
 
-  genvar third;
   generate
     for (third = 0; third < 3; third = third + 1) begin : g_third
       localparam [1:0] THIRD = third;
@@ -250,17 +265,21 @@ module prs_lut_acc #(
       wire [SLICE_W-1:0] term_2 = (segment_third[5:4] == THIRD) ? segment[2*SLICE_W+:SLICE_W]
                                                                : {SLICE_W{1'b0}};
       if (CORRECT != 0) begin : g_correct
+        wire [SUM_W-1:0] fixed;
+
         prs_lut_fix_add #(
             .TERM_W(SLICE_W),
-            .ACC_W (ACC_W),
+            .ACC_W (SUM_W),
             .FRAC_W(FRAC_W)
         ) u_add (
             .term_0    (term_0),
             .term_1    (term_1),
             .term_2    (term_2),
-            .correction(entry_s6[third*ACC_W+:ACC_W]),
-            .sum       (third_part[third*PART_W+:PART_W])
+            .correction(correction_s6[third*SUM_W+:SUM_W]),
+            .sum       (fixed)
         );
+
+        assign third_part[third*PART_W+:PART_W] = {{(PART_W - SUM_W) {fixed[SUM_W-1]}}, fixed};
       end else begin : g_plain
         assign third_part[third*SLICE_W+:SLICE_W] = term_0 + term_1 + term_2;
       end
@@ -328,32 +347,65 @@ module prs_lut_acc #(
   // The window holds the lane row's first word and the next one. A word the
   // lane row did not start is still in the current-word register. Group
   // spans pass straight through unless quarters carry them.
-  reg [WORD_W-1:0] current_word;
-  wire direct_s7 = group_s7 && !QUARTERED;
-  wire [WORD_W-1:0] fresh_word = start_s7 ? {WORD_W{1'b0}} : read_word_s7;
-  wire [WORD_W-1:0] base_a = new_a_s7 ? fresh_word : current_word;
+  reg  [  WORD_W-1:0] current_word;
+  wire                direct_s7 = group_s7 && !QUARTERED;
+  wire [  WORD_W-1:0] fresh_word = start_s7 ? {WORD_W{1'b0}} : read_word_s7;
+  wire [  WORD_W-1:0] base_a = new_a_s7 ? fresh_word : current_word;
   wire [2*WORD_W-1:0] window = {fresh_word, base_a};
+  wire [         2:0] live = {nrows_s7 == 2'd3, nrows_s7 != 2'd1, 1'b1};
+
+  // ROW SUMS
+  // Only window rows lane0 to lane0 + 2 can take a part, so each of the
+  // three positions picks its row, adds its part and puts the sum back. A
+  // direct group span adds its parts to zero.
+  wire [ 3*SUM_W-1:0] row_sum;
+
+  genvar position;
+  generate
+    for (position = 0; position < 3; position = position + 1) begin : g_sum
+      reg     [SUM_W-1:0] picked;
+      integer             first;
+
+      always @(*) begin
+        picked = {SUM_W{1'b0}};
+        for (first = 0; first < ROWS_PER_WORD; first = first + 1) begin
+          picked = picked | (window[(first+position)*SUM_W+:SUM_W]
+              & {SUM_W{!direct_s7 && (lane0_s7 == first[2:0])}});
+        end
+      end
+
+      wire [PART_W-1:0] part = part_s7[position];
+      wire [ SUM_W-1:0] addend;
+      if (CORRECT != 0) begin : g_fixed
+        assign addend = part[SUM_W-1:0];
+        /* verilator lint_off UNUSEDSIGNAL */  // sign copies above SUM_W
+        wire unused_part = |part[PART_W-1:SUM_W];
+        /* verilator lint_on UNUSEDSIGNAL */
+      end else begin : g_integer
+        wire [ACC_W-1:0] widened = {
+          {(ACC_W - SLICE_W - FRAC_W) {part[SLICE_W-1]}}, part, {FRAC_W{1'b0}}
+        };
+        assign addend = widened[SUM_W-1:0];
+      end
+      wire [SUM_W-1:0] term = addend & {SUM_W{live[position] || direct_s7}};
+      assign row_sum[position*SUM_W+:SUM_W] = picked + term;
+    end
+  endgenerate
+
   wire [2*WORD_W-1:0] window_sum;
 
   genvar lane;
   generate
     for (lane = 0; lane < 2 * ROWS_PER_WORD; lane = lane + 1) begin : g_lane
-      wire [3:0] offset = lane[3:0] - {1'b0, lane0_s7};
-      wire hit_0 = (offset == 4'd0);
-      wire hit_1 = (offset == 4'd1) && (nrows_s7 != 2'd1);
-      wire hit_2 = (offset == 4'd2) && (nrows_s7 == 2'd3);
-      wire [PART_W-1:0] part = hit_0 ? part_s7[0] : hit_1 ? part_s7[1] : hit_2 ? part_s7[2]
-                                : {PART_W{1'b0}};
-      wire [ACC_W-1:0] addend;
-      if (CORRECT != 0) begin : g_fixed
-        assign addend = part;
-      end else begin : g_integer
-        wire [ACC_W-1:0] widened = {
-          {(ACC_W - SLICE_W - FRAC_W) {part[SLICE_W-1]}}, part, {FRAC_W{1'b0}}
-        };
-        assign addend = widened;
+      if (lane < ROWS_PER_WORD + 2) begin : g_taken
+        wire [3:0] offset = lane[3:0] - {1'b0, lane0_s7};
+        assign window_sum[lane*SUM_W+:SUM_W] = (offset == 4'd0) ? row_sum[0*SUM_W+:SUM_W]
+                                             : (offset == 4'd1) ? row_sum[1*SUM_W+:SUM_W]
+                                             : (offset == 4'd2) ? row_sum[2*SUM_W+:SUM_W]
+                                             : window[lane*SUM_W+:SUM_W];
+      end else begin : g_kept
+        assign window_sum[lane*SUM_W+:SUM_W] = window[lane*SUM_W+:SUM_W];
       end
-      assign window_sum[lane*ACC_W+:ACC_W] = window[lane*ACC_W+:ACC_W] + addend;
     end
   endgenerate
 
@@ -364,21 +416,24 @@ module prs_lut_acc #(
   end
 
   // S8
+  // A straddling lane row's second word is the current word in this stage.
   reg                  valid_s8;
   reg                  emit_s8;
   reg                  end_s8;
   reg [           2:0] mask_s8;
-  reg                  group_s8;
   reg [           2:0] token_s8;
   reg [           7:0] rb_s8;
   reg [     ROW_W-1:0] r0_s8;
-  reg [           2:0] lane0_s8;
   reg                  write_a_s8;
   reg                  write_b_s8;
   reg [ACC_ADDR_W-1:0] addr_a_s8;
   reg [ACC_ADDR_W-1:0] addr_b_s8;
-  reg [    PART_W-1:0] part_s8    [0:2];
-  reg [  2*WORD_W-1:0] window_s8;
+  reg [    WORD_W-1:0] word_a_s8;
+  reg [   3*SUM_W-1:0] sum_s8;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // for the bound checkers
+  reg                  group_s8;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -398,37 +453,21 @@ module prs_lut_acc #(
     token_s8   <= token_s7;
     rb_s8      <= rb_s7;
     r0_s8      <= r0_s7;
-    lane0_s8   <= lane0_s7;
     write_a_s8 <= write_a_s7;
     write_b_s8 <= write_b_s7;
     addr_a_s8  <= addr_a_s7;
     addr_b_s8  <= addr_b_s7;
-    part_s8[0] <= part_s7[0];
-    part_s8[1] <= part_s7[1];
-    part_s8[2] <= part_s7[2];
-    window_s8  <= window_sum;
+    word_a_s8  <= window_sum[0+:WORD_W];
+    sum_s8     <= row_sum;
   end
 
   // SPAN VALUES
-  wire direct_s8 = group_s8 && !QUARTERED;
   wire [3*ACC_W-1:0] span_value;
 
-  genvar position;
   generate
     for (position = 0; position < 3; position = position + 1) begin : g_position
-      wire [3:0] lane_index = {1'b0, lane0_s8} + position;
-      wire [ACC_W-1:0] row_value = window_s8[lane_index*ACC_W+:ACC_W];
-      wire [PART_W-1:0] part = part_s8[position];
-      wire [ACC_W-1:0] group_value;
-      if (CORRECT != 0) begin : g_fixed
-        assign group_value = part;
-      end else begin : g_integer
-        wire [ACC_W-1:0] widened = {
-          {(ACC_W - SLICE_W - FRAC_W) {part[SLICE_W-1]}}, part, {FRAC_W{1'b0}}
-        };
-        assign group_value = widened;
-      end
-      assign span_value[position*ACC_W+:ACC_W] = direct_s8 ? group_value : row_value;
+      wire [SUM_W-1:0] sum = sum_s8[position*SUM_W+:SUM_W];
+      assign span_value[position*ACC_W+:ACC_W] = {{(ACC_W - SUM_W) {sum[SUM_W-1]}}, sum};
     end
   endgenerate
 
@@ -472,9 +511,9 @@ module prs_lut_acc #(
   // WRITE-BACK DATA
   always @(posedge clk) begin
     write_a_addr_s9  <= addr_a_s8;
-    write_a_data_s9  <= window_s8[0+:WORD_W];
+    write_a_data_s9  <= word_a_s8;
     write_b_addr_s9  <= addr_b_s8;
-    write_b_data_s9  <= window_s8[WORD_W+:WORD_W];
+    write_b_data_s9  <= current_word;
     write_b_addr_s10 <= write_b_addr_s9;
     write_b_data_s10 <= write_b_data_s9;
   end

@@ -1,9 +1,10 @@
 // Correction entries of build R: queue, claims at entry and release to the accumulate stage.
 module prs_lut_cv #(
-    parameter integer ENTRY_W = 120,  // three lane thirds
-    parameter integer DEPTH   = 8,
-    parameter integer CNT_W   = 4,
-    parameter integer POP_AT  = 4     // cycles from entry to the queue read
+    parameter integer ACC_W  = 40,  // entry bits per lane third at the port
+    parameter integer SUM_W  = 35,  // entry bits per lane third kept
+    parameter integer DEPTH  = 8,
+    parameter integer CNT_W  = 4,
+    parameter integer POP_AT = 4    // cycles from entry to the queue read
 ) (
     input  wire               clk,
     input  wire               rst_n,
@@ -11,13 +12,31 @@ module prs_lut_cv #(
     // entries from the correction unit
     input  wire               prs_cor_cv_valid,
     output wire               prs_lut_cv_ready,
-    input  wire [ENTRY_W-1:0] prs_cor_cv_data,
+    input  wire [3*ACC_W-1:0] prs_cor_cv_data,
     // claims at lane row entry
     output wire               prs_lut_cv_ok,
     input  wire               prs_lut_cv_take,
     // entry of the lane row at s5, zero for a lane row that took none
-    output reg  [ENTRY_W-1:0] prs_lut_cv_s5
+    output reg  [3*SUM_W-1:0] prs_lut_cv_s5
 );
+
+  localparam integer ENTRY_W = 3 * SUM_W;
+
+  // KEPT BITS
+  // Every entry fits SUM_W bits, so the sign copies above them are not
+  // stored. The bound checker asserts the fit on each push.
+  wire [ENTRY_W-1:0] push_data;
+
+  genvar third;
+  generate
+    for (third = 0; third < 3; third = third + 1) begin : g_third
+      assign push_data[third*SUM_W+:SUM_W] = prs_cor_cv_data[third*ACC_W+:SUM_W];
+
+      /* verilator lint_off UNUSEDSIGNAL */  // sign copies
+      wire unused_top = |prs_cor_cv_data[third*ACC_W+SUM_W+:ACC_W-SUM_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
 
   // QUEUE
   // A lane row claims its entry at entry and reads it POP_AT cycles later, so
@@ -27,26 +46,27 @@ module prs_lut_cv #(
   wire [ENTRY_W-1:0] queue_data;
   /* verilator lint_off UNUSEDSIGNAL */  // for the bound checker
   wire               queue_valid;
-  wire [  CNT_W-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [  CNT_W-1:0] queue_count;
   reg  [   POP_AT:1] claim_q;  // bit k: a claim made k cycles ago
   wire               pop = claim_q[POP_AT];
 
-  prs_fifo #(
-      .WIDTH(ENTRY_W),
-      .DEPTH(DEPTH),
-      .CNT_W(CNT_W)
+  assign prs_lut_cv_ready = (queue_count != DEPTH[CNT_W-1:0]);
+
+  prs_gated_fifo #(
+      .WIDTH  (ENTRY_W),
+      .DEPTH  (DEPTH),
+      .COUNT_W(CNT_W)
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (prs_seq_flush),
-      .in_valid (prs_cor_cv_valid),
-      .in_ready (prs_lut_cv_ready),
-      .in_data  (prs_cor_cv_data),
-      .out_valid(queue_valid),
-      .out_ready(pop),
-      .out_data (queue_data),
-      .count    (queue_count)
+      .push     (push),
+      .push_data(push_data),
+      .pop      (pop),
+      .valid    (queue_valid),
+      .count    (queue_count),
+      .head     (queue_data)
   );
 
   // CLAIMS
