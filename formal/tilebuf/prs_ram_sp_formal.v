@@ -12,10 +12,11 @@ module prs_ram_sp #(
     output wire [ WIDTH-1:0] rdata
 );
 
-  // The proof only addresses 2^ADDR_W words, fewer than DEPTH.
+  // The proof only addresses 2^ADDR_W words, fewer than DEPTH. The words sit
+  // in one vector rather than an array, so the harness can name them.
   localparam integer WORDS = 1 << ADDR_W;
 
-  reg [WIDTH-1:0] mem[0:WORDS-1];
+  reg [WORDS*WIDTH-1:0] words;
   reg [WIDTH-1:0] rdata_reg;
   reg read_q;
 
@@ -25,10 +26,10 @@ module prs_ram_sp #(
 
   always @(posedge clk) begin
     if (ce && we) begin
-      mem[addr] <= wdata;
+      words[addr*WIDTH+:WIDTH] <= wdata;
     end
     if (ce && !we) begin
-      rdata_reg <= mem[addr];
+      rdata_reg <= words[addr*WIDTH+:WIDTH];
     end
     read_q <= ce && !we;
   end
