@@ -44,6 +44,7 @@ module prs_dq_chk #(
     input wire              row_result,
     input wire              group_result,
     input wire              beat_held,
+    input wire              obuf_rd_grant,
     input wire              bq_bypass,
     input wire              bq_ram_write,
     input wire [       1:0] bq_stage_count,
@@ -207,6 +208,11 @@ module prs_dq_chk #(
   a_w_from_held_beat :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) prs_dq_w_valid |-> beat_held);
 
+  // The high word of a held beat is the output buffer's kept read word, so
+  // no other read may be granted until the beat is taken
+  a_high_word_kept :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0) (beat_held && !w_fire) |-> !obuf_rd_grant);
+
   // BUNDLE QUEUE
   // Every bundle is in exactly one place: the stage, the RAM, the read
   // in flight or the head FIFO. A read reserves its place in the head FIFO
@@ -284,6 +290,7 @@ bind prs_dq prs_dq_chk #(
     .row_result         (u_fp.row_valid),
     .group_result       (u_fp.group_valid),
     .beat_held          (u_write.beat_held),
+    .obuf_rd_grant      (u_obuf.rd_grant),
     .bq_bypass          (u_bundles.bypass),
     .bq_ram_write       (u_bundles.ram_write),
     .bq_stage_count     (u_bundles.stage_count),

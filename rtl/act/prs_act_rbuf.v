@@ -97,41 +97,27 @@ module prs_act_rbuf (
   wire [ADDR_W-1:0] read_addr = want_current ? head : next_addr;
 
   // BANKS
+  // Each bank holds its last read half, which a group may use on a later cycle.
   wire [2*HALF_W-1:0] bank_half;
-  reg [1:0] fresh;  // bank read in the cycle before
 
   genvar index;
   generate
     for (index = 0; index < 2; index = index + 1) begin : g_bank
       wire bank_read = read && (read_bank == index);
-      wire [HALF_W-1:0] rdata;
-      wire [HALF_W-1:0] kept;
 
-      prs_ram_sp #(
+      prs_ram_sp_keep #(
           .DEPTH (DEPTH),
           .WIDTH (HALF_W),
           .ADDR_W(ADDR_W)
       ) u_ram (
           .clk  (clk),
+          .rst_n(rst_n),
           .ce   (push_valid || bank_read),
           .we   (push_valid),
           .addr (push_valid ? wr_ptr : read_addr),
           .wdata(push_data[index*HALF_W+:HALF_W]),
-          .rdata(rdata)
+          .rdata(bank_half[index*HALF_W+:HALF_W])
       );
-
-      // The RAM output is valid only in the cycle after a read, so the half
-      // is kept in flops for the group that is used on a later cycle.
-      prs_gated_reg #(
-          .WIDTH(HALF_W)
-      ) u_keep (
-          .clk (clk),
-          .load(fresh[index]),
-          .d   (rdata),
-          .q   (kept)
-      );
-
-      assign bank_half[index*HALF_W+:HALF_W] = fresh[index] ? rdata : kept;
     end
   endgenerate
 
@@ -161,7 +147,6 @@ module prs_act_rbuf (
       group  <= {GROUP_W{1'b0}};
       token  <= {TOKEN_W{1'b0}};
       loaded <= 2'b00;
-      fresh  <= 2'b00;
     end else if (clear) begin
       wr_ptr <= {ADDR_W{1'b0}};
       head   <= {ADDR_W{1'b0}};
@@ -169,9 +154,7 @@ module prs_act_rbuf (
       group  <= {GROUP_W{1'b0}};
       token  <= {TOKEN_W{1'b0}};
       loaded <= 2'b00;
-      fresh  <= 2'b00;
     end else begin
-      fresh <= {read && (read_bank == 1'b1), read && (read_bank == 1'b0)};
       if (push_valid) begin
         wr_ptr <= wr_ptr + 1'b1;
       end

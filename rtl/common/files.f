@@ -3,4 +3,5 @@ rtl/common/prs_clk_gate.v
 rtl/common/prs_gated_reg.v
 rtl/common/prs_gated_fifo.v
 rtl/common/prs_ram_sp.v
+rtl/common/prs_ram_sp_keep.v
 rtl/common/prs_fifo.v

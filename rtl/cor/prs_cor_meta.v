@@ -110,18 +110,20 @@ module prs_cor_meta (
   end
 
   // RAMS
+  // Each RAM holds its last read word, so a tag hit is served from there.
   wire [WORD_W-1:0] bank0_rdata;
   wire [WORD_W-1:0] bank1_rdata;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ RES_W-1:0] res_rdata;  // bits 511:476 of a residual beat are ignored
   /* verilator lint_on UNUSEDSIGNAL */
 
-  prs_ram_sp #(
+  prs_ram_sp_keep #(
       .DEPTH (OFS_DEPTH),
       .WIDTH (WORD_W),
       .ADDR_W(OFS_AW)
   ) u_ofs_bank0 (
       .clk  (clk),
+      .rst_n(rst_n),
       .ce   (bank0_rd || of_wr),
       .we   (of_wr),
       .addr (of_wr ? of_addr : bank0_rd_addr),
@@ -129,12 +131,13 @@ module prs_cor_meta (
       .rdata(bank0_rdata)
   );
 
-  prs_ram_sp #(
+  prs_ram_sp_keep #(
       .DEPTH (OFS_DEPTH),
       .WIDTH (WORD_W),
       .ADDR_W(OFS_AW)
   ) u_ofs_bank1 (
       .clk  (clk),
+      .rst_n(rst_n),
       .ce   (bank1_rd || of_wr),
       .we   (of_wr),
       .addr (of_wr ? of_addr : bank1_rd_addr),
@@ -142,56 +145,19 @@ module prs_cor_meta (
       .rdata(bank1_rdata)
   );
 
-  prs_ram_sp #(
+  prs_ram_sp_keep #(
       .DEPTH (RES_DEPTH),
       .WIDTH (RES_W),
       .ADDR_W(RES_AW)
   ) u_res (
       .clk  (clk),
+      .rst_n(rst_n),
       .ce   (res_rd || rs_wr),
       .we   (rs_wr),
       .addr (rs_wr ? rs_addr : res_rd_addr),
       .wdata(rs_data),
       .rdata(res_rdata)
   );
-
-  // KEPT WORDS
-  // The RAM output is valid only in the cycle after a read. The word is used
-  // from the RAM in that cycle and from its copy on every later one.
-  reg bank0_fresh;
-  reg bank1_fresh;
-  reg res_fresh;
-  reg [WORD_W-1:0] bank0_kept;
-  reg [WORD_W-1:0] bank1_kept;
-  reg [7*ROW_W-1:0] res_kept;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bank0_fresh <= 1'b0;
-      bank1_fresh <= 1'b0;
-      res_fresh   <= 1'b0;
-    end else begin
-      bank0_fresh <= bank0_rd;
-      bank1_fresh <= bank1_rd;
-      res_fresh   <= res_rd;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (bank0_fresh) begin
-      bank0_kept <= bank0_rdata;
-    end
-    if (bank1_fresh) begin
-      bank1_kept <= bank1_rdata;
-    end
-    if (res_fresh) begin
-      res_kept <= res_rdata[7*ROW_W-1:0];
-    end
-  end
-
-  wire [WORD_W-1:0] bank0_word = bank0_fresh ? bank0_rdata : bank0_kept;
-  wire [WORD_W-1:0] bank1_word = bank1_fresh ? bank1_rdata : bank1_kept;
-  wire [7*ROW_W-1:0] res_word = res_fresh ? res_rdata[7*ROW_W-1:0] : res_kept;
 
   // SELECT
   reg first_odd_s1;
@@ -206,7 +172,7 @@ module prs_cor_meta (
     end
   end
 
-  wire [2*WORD_W-1:0] window = first_odd_s1 ? {bank0_word, bank1_word} : {bank1_word, bank0_word};
+  wire [2*WORD_W-1:0] window = first_odd_s1 ? {bank0_rdata, bank1_rdata} : {bank1_rdata, bank0_rdata};
   assign rd_offsets_s1 = window[{1'b0, byte_s1, 3'b000}+:24];
 
   // Slot 7 never occurs, because a beat holds seven rows.
@@ -214,13 +180,13 @@ module prs_cor_meta (
 
   always @(*) begin
     case (slot_s1)
-      3'd0: row = res_word[0*ROW_W+:ROW_W];
-      3'd1: row = res_word[1*ROW_W+:ROW_W];
-      3'd2: row = res_word[2*ROW_W+:ROW_W];
-      3'd3: row = res_word[3*ROW_W+:ROW_W];
-      3'd4: row = res_word[4*ROW_W+:ROW_W];
-      3'd5: row = res_word[5*ROW_W+:ROW_W];
-      default: row = res_word[6*ROW_W+:ROW_W];
+      3'd0: row = res_rdata[0*ROW_W+:ROW_W];
+      3'd1: row = res_rdata[1*ROW_W+:ROW_W];
+      3'd2: row = res_rdata[2*ROW_W+:ROW_W];
+      3'd3: row = res_rdata[3*ROW_W+:ROW_W];
+      3'd4: row = res_rdata[4*ROW_W+:ROW_W];
+      3'd5: row = res_rdata[5*ROW_W+:ROW_W];
+      default: row = res_rdata[6*ROW_W+:ROW_W];
     endcase
   end
 

@@ -13,7 +13,7 @@ module prs_dq_obuf #(
     input  wire [         7:0] res_row,
     input  wire [   SPANS-1:0] res_mask,
     input  wire [16*SPANS-1:0] res_value,
-    // reads for the write-back, data one cycle after a grant
+    // reads for the write-back, data one cycle after a grant and held until the next
     input  wire                rd_en,
     input  wire [         7:0] rd_addr,
     output wire                rd_grant,
@@ -110,12 +110,13 @@ module prs_dq_obuf #(
   wire wr = move_on | flush;
   assign rd_grant = rd_en & ~wr;
 
-  prs_ram_sp #(
+  prs_ram_sp_keep #(
       .DEPTH (256),
       .WIDTH (WORD_W),
       .ADDR_W(ADDR_W)
   ) u_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .ce   (wr | rd_en),
       .we   (wr),
       .addr (wr ? gather_addr : rd_addr),

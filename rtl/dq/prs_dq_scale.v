@@ -78,15 +78,17 @@ module prs_dq_scale #(
   end
 
   // BANKS
+  // Each bank holds its last read word, so a later tag hit is served from there.
   wire [WORD_W-1:0] bank0_rdata;
   wire [WORD_W-1:0] bank1_rdata;
 
-  prs_ram_sp #(
+  prs_ram_sp_keep #(
       .DEPTH (DEPTH),
       .WIDTH (WORD_W),
       .ADDR_W(AW)
   ) u_bank0 (
       .clk  (clk),
+      .rst_n(rst_n),
       .ce   (bank0_rd | wr),
       .we   (wr),
       .addr (wr ? wr_addr : bank0_rd_addr),
@@ -94,57 +96,19 @@ module prs_dq_scale #(
       .rdata(bank0_rdata)
   );
 
-  prs_ram_sp #(
+  prs_ram_sp_keep #(
       .DEPTH (DEPTH),
       .WIDTH (WORD_W),
       .ADDR_W(AW)
   ) u_bank1 (
       .clk  (clk),
+      .rst_n(rst_n),
       .ce   (bank1_rd | wr),
       .we   (wr),
       .addr (wr ? wr_addr : bank1_rd_addr),
       .wdata(wr_data[2*WORD_W-1:WORD_W]),
       .rdata(bank1_rdata)
   );
-
-  // HELD WORDS
-  // A bank's read data is valid only in the cycle after its read, so it is
-  // kept in a register then, and a later tag hit is served from there.
-  reg bank0_live;
-  reg bank1_live;
-  wire [WORD_W-1:0] bank0_held;
-  wire [WORD_W-1:0] bank1_held;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bank0_live <= 1'b0;
-      bank1_live <= 1'b0;
-    end else begin
-      bank0_live <= bank0_rd;
-      bank1_live <= bank1_rd;
-    end
-  end
-
-  prs_gated_reg #(
-      .WIDTH(WORD_W)
-  ) u_bank0_held (
-      .clk (clk),
-      .load(bank0_live),
-      .d   (bank0_rdata),
-      .q   (bank0_held)
-  );
-
-  prs_gated_reg #(
-      .WIDTH(WORD_W)
-  ) u_bank1_held (
-      .clk (clk),
-      .load(bank1_live),
-      .d   (bank1_rdata),
-      .q   (bank1_held)
-  );
-
-  wire [WORD_W-1:0] bank0_word = bank0_live ? bank0_rdata : bank0_held;
-  wire [WORD_W-1:0] bank1_word = bank1_live ? bank1_rdata : bank1_held;
 
   // ENTRY SELECT
   reg first_odd_s1;
@@ -157,7 +121,7 @@ module prs_dq_scale #(
     end
   end
 
-  wire [2*WORD_W-1:0] window = first_odd_s1 ? {bank0_word, bank1_word} : {bank1_word, bank0_word};
+  wire [2*WORD_W-1:0] window = first_odd_s1 ? {bank0_rdata, bank1_rdata} : {bank1_rdata, bank0_rdata};
   assign rd_scales = window[{1'b0, offset_s1, 4'b0}+:16*SPANS];
 
 endmodule

@@ -199,10 +199,10 @@ module prs_dq_write #(
   end
 
   // READ ENGINE
-  // A beat is its two buffer words, each read into a register in the cycle
-  // its data arrives. The high word goes out straight from the read port in
-  // that cycle and from its register after. The next beat's first read goes
-  // out in the cycle the held beat is taken.
+  // A beat is its two buffer words. The low word is taken into a register in
+  // the cycle its data arrives, and the high word is the one the buffer holds
+  // from its last read. The next beat's first read goes out in the cycle the
+  // held beat is taken, so the high word is not replaced while the beat waits.
   reg rd_busy;
   reg rd_phase;
   reg [3:0] rd_token;
@@ -210,10 +210,8 @@ module prs_dq_write #(
   reg [ADDR_W-1:0] rd_base;
   reg [ADDR_W-1:0] rd_beat_addr;
   reg low_pending;
-  reg high_live;
   reg beat_held;
   reg [255:0] low_word;
-  wire [255:0] high_word;
 
   wire rd_start = rd_busy & ~rd_phase & (~beat_held | w_fire);
   assign rd_en   = rd_start | (rd_busy & rd_phase);
@@ -236,19 +234,16 @@ module prs_dq_write #(
       rd_base <= {ADDR_W{1'b0}};
       rd_beat_addr <= {ADDR_W{1'b0}};
       low_pending <= 1'b0;
-      high_live <= 1'b0;
       beat_held <= 1'b0;
       w_valid <= 1'b0;
     end else if (clear) begin
       rd_busy <= 1'b0;
       rd_phase <= 1'b0;
       low_pending <= 1'b0;
-      high_live <= 1'b0;
       beat_held <= 1'b0;
       w_valid <= 1'b0;
     end else begin
       low_pending <= rd_start & rd_grant;
-      high_live <= high_grant;
       beat_held <= held_next;
       w_valid <= held_next & (w_bursts_next != {OUT_CNT_W{1'b0}});
       if (start) begin
@@ -299,16 +294,7 @@ module prs_dq_write #(
     low_word <= rd_data;
   end
 
-  prs_gated_reg #(
-      .WIDTH(256)
-  ) u_high_word (
-      .clk (clk),
-      .load(high_live),
-      .d   (rd_data),
-      .q   (high_word)
-  );
-
-  assign w_data = {high_live ? rd_data : high_word, low_word};
+  assign w_data = {rd_data, low_word};
 
   // RESPONSES AND STATUS
   wire b_error = b_valid & b_resp[1];
