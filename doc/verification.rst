@@ -108,8 +108,8 @@ Test plan
        and partial sum (limits in the microarchitecture note, "Accumulator
        bounds"),
        ``make formal`` (no weight beat lost, duplicated or reordered:
-       unbounded through the weight fetch, bounded through the decoder,
-       gearbox and tile buffer), ``make model`` (reorder and tile buffer
+       unbounded through the weight fetch and the tile buffer, bounded
+       through the decoder and gearbox), ``make model`` (reorder and tile buffer
        protocols)
 
 Weight fetch proof
@@ -220,7 +220,7 @@ states, both without error, in about 10 s each. The models describe the
 protocols and were not changed.
 
 Decoder and gearbox proofs
---------------------------
+---------------------------
 
 ``make formal`` also checks that the decoder's gearbox hands every accepted
 weight group to the array in stream order, none lost or duplicated, across a
@@ -229,13 +229,19 @@ buffers, the gearbox skid and the sub-rows after the first) are built on
 ``prs_gated_reg``, so with ``PRS_FORMAL`` defined the proof sees one clock and
 flops with enables. The simulation build is unchanged cycle for cycle.
 
-We split the decoder in two harnesses in ``formal/dec``, because a bounded
-run of one harness over the whole decoder, checking lane rows, took more than
-a minute per step from step 8. The first drives
-``prs_dec`` and checks each push into the gearbox, the second drives
-``prs_dec_gearbox`` alone with pushes of the same form and checks the lane
-rows. What the gearbox harness assumes about its pushes is exactly what the
-decoder harness asserts:
+Harnesses
+~~~~~~~~~
+
+We split the decoder in two harnesses in ``formal/dec``. The gearbox harness
+(``prs_dec_gearbox_formal.sv``) drives ``prs_dec_gearbox`` with pushes of
+decoded groups and checks the lane rows. The decoder harness
+(``prs_dec_formal.sv``) drives ``prs_dec`` with tile commands and legal beats
+and checks each push into the gearbox. In the decoder harness the gearbox is
+replaced by a stand-in (``prs_dec_gearbox_free.v``) whose ready is a free
+input on every cycle and which sends no lane rows. ``prs_dec`` reads nothing
+of the gearbox but its ready, so the stand-in shows the decoder every ready
+pattern the gearbox could show and more. What the gearbox harness assumes
+about its pushes is exactly what the decoder harness asserts:
 
 - a push comes only while the gearbox is ready,
 - every push but the last of a tile carries a full sub-beat of its packing
@@ -249,95 +255,232 @@ packing, and the decoder harness adds zero or one scale beat per tile. Up to
 seven tiles follow each other after reset. Valid and ready are free on every
 stream, a held command or beat stays unchanged, and there is no flush. The
 decoder harness builds its own legal beats, in which every group is four zero
-trits except two tagged groups at arbitrary tile, row and group positions,
-the first strictly before the second in stream order. The first tag has +1 as
-its first trit and the second -1. The gearbox harness feeds free values into
-the lanes past the pushed count.
+trits except the two tagged groups. The first tag has +1 as its first trit and
+the second -1. The gearbox harness feeds free values into the lanes past the
+pushed count.
+
+The tagged groups sit at arbitrary tile, row and group positions, the first
+strictly before the second in stream order. The positions are harness inputs
+held after reset, because ``read_slang`` drops the ``anyconst`` attribute.
+The choice, its hold and its order assumption are in
+``formal/include/prs_formal_track.svh``, which takes a list of positions,
+each packed with its most significant field first so that unsigned order is
+stream order. The tile buffer harness can use the same include.
 
 Only the first trit of each group is observed, so the bit-level model keeps
 two of the eight bits of each group in the queue, the skid and the sub-rows.
-The decoder's width stays at 512-bit beats and 96 or 24 lanes. The decoder
-is built as build D, so offset and residual beats are not part of the proof.
+The widths stay at 512-bit beats and 96 or 24 lanes, as ``LANES`` = 24 is the
+narrowest width the RTL takes. The decoder is built as build D, so offset and
+residual beats are not part of the proof.
+
+Properties
+~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
 
    * - Property
      - Holds that
+     - Checker assertion
    * - ``a_tag1_placed``, ``a_tag2_placed``
      - at every lane row taken, the lanes showing a tag are exactly the lane
        of that tag's group (row r at lane row r, or r / 3 in lane third
        r mod 3 when a row has 32 groups or fewer), and none outside it
+     - ``symbol_first_placed``, ``symbol_second_placed``
    * - ``a_tag_order``
      - the second tag never leaves before the first
+     - ``symbol_order``
    * - ``a_row_from_tile``, ``a_row_tile_end``
      - a lane row belongs to a pushed tile, and its tile-end flag is set on
        the tile's last lane row only
+     - ``lr_has_tile``, ``lr_count_exact``
    * - ``a_push_ready``, ``a_push_count``, ``a_push_first``,
        ``a_push_shape``, ``a_push_tags``
      - the push rules above, on the decoder
+     - none, as the pushes are internal to ``prs_dec``
    * - ``a_status_clean``
      - no tile of the legal stream reports an error
+     - none, ``status_clean`` checks only that a clean status has no
+       location
 
 Because the tagged positions are arbitrary, a group that is lost, doubled or
 moved shows up as a tag in a wrong lane or a missing tag for some choice of
 positions. A group that never leaves because the decoder stalls is not
 caught, since these are safety properties.
 
-The same checks run in simulation in ``prs_dec_chk``. Each tile draws two
-positions from an LFSR, records the groups there while their beat waits at
-the head of the input buffer, decoded from the packing rules in the checker,
-and compares them with the lane rows (``symbol_first_placed``,
-``symbol_second_placed``, ``symbol_order``). The groups are recorded at the
+The checker ``prs_dec_chk`` runs the lane-row checks in simulation. Each tile
+draws two positions from an LFSR, records the groups there while their beat
+waits at the head of the input buffer, decoded from the packing rules in the
+checker, and compares them with the lane rows. The groups are recorded at the
 head rather than when the beat is taken, because with 24 lanes a lane row can
 leave before the last sub-beat of its beat.
 
+Gearbox induction
+~~~~~~~~~~~~~~~~~
+
+The gearbox properties are proved by k-induction (``smtbmc bitwuzla``,
+sby depth 2) with strengthening invariants in
+``prs_dec_gearbox_invariants.svh``. In an earlier form, one induction over
+all invariants did not finish in ten minutes, so the harness parameter
+``STAGE`` splits them in three proofs. Each stage assumes the facts of the stages before it, which is
+sound because those stages show that every reachable state meets them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Proves
+     - Assumes
+   * - 0, shape facts
+     - the harness counters agree with the gearbox: tile count equals tiles
+       started less tiles finished, the shape slots and their pointers hold
+       the started tiles not yet finished, the registered need of the head
+       sub-row and of the next shape, the rows left, the queue count equals
+       the groups pushed less the groups taken (``i_queue_count``)
+     - the push rules
+   * - 1, queue facts
+     - each tag is in the queue exactly while the counts say so, at its
+       stream position less the groups taken, and no other queue place below
+       the count holds a tag (``i_queue_place*``, ``i_queue_tag*``,
+       ``i_mark*``)
+     - stage 0
+   * - 2, lane-row facts and checks
+     - the offered lane row, the skid and the sub-rows built so far hold the
+       tags of the lane rows the harness counts next, the lane row being
+       built is the one after them, and the properties above
+     - stages 0 and 1
+
+The queue facts use two helpers. Each tag carries its number in the order of
+all groups pushed, fixed once pushed, and its queue place is that number less
+the groups popped. A copy of the queue's tag bits in the harness moves with
+the same pop and fill as the queue. Stage 3 has the properties alone and is
+used for the bounded runs and the covers.
+
 Results
 ~~~~~~~
-
-None of these proofs is unbounded. PDR (``abc pdr``) on the gearbox harness
-was stopped at frame 8 after 212 s, and on a first harness over the whole
-decoder at frame 8 after four minutes, both without a result. In the decoder
-harnesses each step of bounded model checking (``abc bmc3``) takes about ten
-times the one before once groups reach the gearbox, so we chose the depths
-below from the measured step times to keep each task near five minutes on the
-shared machine. The decoder harness at 24 lanes was not run past step 8.
 
 .. list-table::
    :header-rows: 1
 
    * - Task (``make -C formal/dec``)
      - LANES
+     - Engine and mode
      - Depth
      - Result
      - Time
-   * - ``front_bmc_l96``
+   * - ``gearbox_shape_l96``
      - 96
-     - 7
-     - pass
-     - 146 s
-   * - ``front_bmc_l24``
+     - ``smtbmc bitwuzla`` k-induction, stage 0
+     - 2
+     - pass, unbounded
+     - 79 s
+   * - ``gearbox_shape_l24``
      - 24
-     - 8
-     - pass
-     - 85 s
+     - ``smtbmc bitwuzla`` k-induction, stage 0
+     - 2
+     - pass, unbounded
+     - 72 s
+   * - ``gearbox_queue_l96``
+     - 96
+     - ``smtbmc bitwuzla`` k-induction, stage 1
+     - 2
+     - undecided, stopped at the time limit
+     - 601 s
+   * - ``gearbox_queue_l24``
+     - 24
+     - ``smtbmc bitwuzla`` k-induction, stage 1
+     - 2
+     - undecided, stopped at the time limit
+     - 601 s
+   * - ``gearbox_rows_l96``
+     - 96
+     - ``smtbmc bitwuzla`` k-induction, stage 2
+     - 2
+     - pass, unbounded if stage 1 holds
+     - 289 s
+   * - ``gearbox_rows_l24``
+     - 24
+     - ``smtbmc bitwuzla`` k-induction, stage 2
+     - 2
+     - pass, unbounded if stage 1 holds
+     - 195 s
    * - ``gearbox_bmc_l96``
      - 96
+     - ``abc bmc3``, stage 3
      - 6
      - pass
-     - 65 s
+     - 123 s
    * - ``gearbox_bmc_l24``
      - 24
+     - ``abc bmc3``, stage 3
      - 8
      - pass
-     - 61 s
+     - 116 s
+   * - ``gearbox_cover_l96``
+     - 96
+     - ``smtbmc yices`` cover, stage 3
+     - 24
+     - every cover reached
+     - 59 s
+   * - ``gearbox_cover_l24``
+     - 24
+     - ``smtbmc yices`` cover, stage 3
+     - 24
+     - every cover reached
+     - 90 s
+   * - ``front_bmc_l96``
+     - 96
+     - ``abc bmc3``
+     - 7
+     - pass
+     - 125 s
+   * - ``front_bmc_l24``
+     - 24
+     - ``abc bmc3``
+     - 8
+     - pass
+     - 89 s
+   * - ``front_cover_l96``
+     - 96
+     - ``smtbmc yices`` cover
+     - 16
+     - every cover reached
+     - 95 s
+   * - ``front_cover_l24``
+     - 24
+     - ``smtbmc yices`` cover
+     - 16
+     - every cover reached
+     - 72 s
 
-A run to depth n checks steps 0 to n - 1. The depths do not cover a full
-cycle of the gearbox, which we take as a full queue of ``2 * LANES`` groups,
-a lane row waiting in the skid and a third tile whose shape reuses the first
-shape slot. The cover runs (``cover_l96`` and ``cover_l24``, ``smtbmc
-yices``) reach these at the steps below, and only the starred ones lie
-within the depth of the table above.
+A run to depth n checks steps 0 to n - 1. The induction tasks check the base
+case to depth 2 and an induction step of one transition (sby depth 2). The
+times were measured with ``make -C formal/dec`` on the shared machine, two
+tasks at a time, at a load average between 16 and 26 on six cores. Each task
+stops at 600 s, and a failed induction step, a cover not reached, an
+undecided result or the time limit makes sby exit non-zero, which fails the
+target. ``make formal`` runs the shape stages and the bounded runs
+(``CHECKS`` in ``formal/dec/Makefile``). The queue stage does not finish,
+the lane-row stage rests on it, and the cover runs only measure the reuse
+cycle, so these run by name only.
+
+The gearbox is therefore not proved unbounded. Stages 0 and 2 are unbounded
+at both widths, but stage 2 rests on the queue facts of stage 1, which are
+undecided at the time limit. Separate runs at 24 lanes showed that the shape
+facts alone prove in about a minute, and that each part of the queue facts
+(the tag places against the counts, or the tag bits against the harness copy
+and the order numbers, each with the other facts assumed) ran for more than
+four minutes without a result before we stopped them. Without that
+assumption the gearbox is checked only by the bounded runs
+``gearbox_bmc_l96`` and ``gearbox_bmc_l24``.
+
+We take a full reuse cycle of the gearbox as a full queue of ``2 * LANES``
+groups, a lane row waiting in the skid and a third tile whose shape reuses
+the first shape slot, and for the decoder as a full input buffer, a packing
+change between the tags and a third tile through the command and tile
+registers. The cover tasks (``smtbmc yices``) reach these at the steps
+below. A starred step lies within the depth of the bounded run of the same
+harness and width.
 
 .. list-table::
    :header-rows: 1
@@ -371,101 +514,229 @@ within the depth of the table above.
      - 6
      - 15
      - 9
-     - 11
+     - 9
    * - full input buffer
      -
      -
-     - 10
+     - 7
      - 7 *
 
-So at 96 lanes the gearbox run includes a packing change between the tags, a
-full queue and the skid, but not the third tile. The decoder run at 24 lanes
-includes a full input buffer and a packing change between the tags, and the
-one at 96 lanes only the first pushes of the first tiles. A gearbox run at
-96 lanes to depth 7 was stopped after 12 minutes in step 6, and a decoder
-run at 96 lanes to depth 8 after 7 minutes in step 7. The third tile, and
-with it a full reuse cycle, lies beyond every decoder and gearbox run, so
-those parts are checked in full only by the simulation assertions above.
+At 96 lanes the gearbox reaches the queue, the skid and the packing change
+at step 5, inside the bounded run, and the third tile at step 6, one step
+past it. At 24 lanes the third tile comes at step 15, so the bounded run to
+depth 8 covers the full queue but not the skid or the packing change. A gearbox run to depth 7 at
+96 lanes was stopped after 12 minutes in an earlier form of the harness. In
+the decoder harness the third tile is reached at step 9 at both widths and
+the bounded runs stop at depth 7 (96 lanes) and 8 (24 lanes). A run at 96
+lanes to depth 8 reached the time limit in step 7. Runs at 24 lanes to
+depth 10 finished
+step 7 after 105 s (``abc bmc3``) and 127 s (``smtbmc bitwuzla``), and we
+stopped both in step 8, after about 8 and 4 minutes.
+So no bounded run covers a full reuse cycle, and the third tile is checked in
+full at 24 lanes only by the simulation assertions above and, for the
+gearbox, by the conditional induction of stage 2.
 
 Tile buffer proof
 -----------------
 
-The tile buffer proof (``formal/tilebuf``) checks that each lane row of a
-tile reaches the array exactly once per token pass and in order, with the
-replay for batch above 1 and the quarter passes at 24 lanes. The harness
-builds ``prs_lut_ctrl`` with ``prs_lut_tilebuf``, because the pass order is
-set by the control. The write queue is a ``prs_gated_fifo``, so
-``PRS_FORMAL`` gives it a single clock. The bank RAMs are replaced by a model
-in the harness (``prs_ram_sp_formal.v``) whose read data is defined only in
-the cycle after a read and is a free value on every other cycle.
+``make formal`` proves by k-induction that each lane row of a tile reaches the
+array exactly once per token pass and in order, with the replay for batch
+above 1 and the quarter passes at 24 lanes, for a stream of tiles of any
+length. The harness (``formal/tilebuf``) builds ``prs_lut_ctrl`` with
+``prs_lut_tilebuf``, because the pass order is set by the control. The write
+queue is a ``prs_gated_fifo``, so ``PRS_FORMAL`` gives it a single clock. The
+bank RAMs are replaced by a model in the harness (``prs_ram_sp_formal.v``)
+whose read data is defined only in the cycle after a read and is a free value
+on every other cycle. The model keeps its words in one vector, so that the
+harness can name them.
 
-The lane row is cut to three bits per quarter and the lane row index to
-three bits, so a half holds up to eight lane rows. Tiles have 1 to 3 lane
-rows and batch 1 or 2, in full slices of one row per lane row with row
-scales. The fields that steer only the accumulators and the spans are fixed.
-Lane rows, table completions and credits are free, with at most one table in
-the spare copy and never more than 16 credits. The control is built without
-correction entries, as in build D, and there is no flush. One lane row at an
-arbitrary tile and row holds the value q + 1 in quarter q, and every other
-lane row holds zero.
+Tile commands, lane rows, table completions and credits are free. A command
+not yet taken stays unchanged, and an offered lane row stays offered. Tiles
+have 1 to 16 lane rows and batch 1 to 8, in full slices of one row per lane
+row with row scales. The fields that steer only the accumulators and the spans
+are fixed. The control's pointers read only the lane rows, the batch and the
+quarter count, and the fixed fields only decide when a lane row may enter. At
+most one table waits in the spare copy and never more than 16 credits are out.
+The control is built without correction entries, as in build D, and there is
+no flush.
+
+The harness follows one tagged lane row at a time. While no tag is live, the
+lane row being pushed becomes the tag when a free input says so. The tagged
+row holds q + 1 in quarter q and every other lane row holds zero. The tag
+stays live until the read that releases its tile, after which a new one can be
+chosen, so every lane row of every tile is the tagged one in some trace. The
+tag is chosen at its push rather than held from reset, because an induction
+step cannot count tiles from reset.
+
+The harness counts tiles modulo 4 and keeps the lane rows and batch of each in
+a ring. From these it computes the order in which lane rows must be pushed,
+must land in the RAM and must be read: every tile batch times, each token pass
+in ``QUARTERS`` quarter passes, each quarter pass over its lane rows in order.
+Reads are followed at s1, where the address meets the buffer, and their data
+at s2.
 
 .. list-table::
    :header-rows: 1
 
    * - Property
      - Holds that
-   * - ``a_read_data``
-     - every read at s2 returns the tagged value of its quarter exactly when
-       it is the tagged row, in the order tile, token pass, quarter, lane row
-   * - ``a_read_quarter``
-     - the quarter at s2 is the one that order expects
+     - In the bound checkers
+   * - ``a_write_order``
+     - every push carries the half and lane row that write order expects,
+       for a tile already commanded
+     - ``tilebuf_write_order``
+   * - ``a_read_order``
+     - every read at s1 carries the half and lane row that pass order
+       expects, for a tile already commanded
+     - ``tilebuf_read_order``
    * - ``a_read_written``
-     - no lane row is read before the buffer accepted it
+     - no lane row is read before its write reached the RAM
+     - ``a_read_of_landed_row``
+   * - ``a_read_quarter``
+     - the quarter at s2 is the one that pass order expects
+     - ``tilebuf_read_quarter``
+   * - ``a_read_data``
+     - every read at s2 returns the tagged value of its quarter if it is the
+       tagged row, and zero otherwise
+     - ``tilebuf_tracked_row``, which compares the tracked row only
 
-A row read twice, skipped, read from the wrong half or quarter, or read from
-a RAM port off its read cycle shows up in ``a_read_data`` for some choice of
-the tagged row. In simulation, ``prs_lut_tilebuf_order_chk`` (bound to
-``prs_lut`` next to the tile buffer's own checker) follows one tracked lane
-row per tile, drawn from an LFSR, with the same order
-(``tilebuf_write_order``, ``tilebuf_read_order``, ``tilebuf_read_quarter``,
-``tilebuf_tracked_row``).
+Because pass order is one fixed sequence and ``a_read_order`` holds at every
+read, no lane row is skipped, read twice or read out of order within a token
+pass. A row read from the wrong half, bank or quarter, a write lost or
+misplaced in the queue, or a RAM port read off its read cycle shows up in
+``a_read_data`` for some choice of the tagged row. A read that never comes
+because the control stalls is not caught, since these are safety properties.
+The checkers of the right column are in the array's checker list, which the
+array unit testbench and the top-level models build with Verilator assertions
+on. ``prs_lut_tilebuf_order_chk`` follows one lane row per tile, drawn from an
+LFSR, in the same order.
+
+Invariants
+~~~~~~~~~~
+
+The invariants in ``prs_lut_tilebuf_invariants.svh`` make the properties
+inductive, and each is proved in the same run. The harness reads the control's
+arrays through a bound view (``prs_lut_ctrl_view.sv``), because the tool
+cannot name a memory across the hierarchy. They state that:
+
+- at most two tiles are in flight, and the landed, pushed and commanded
+  positions lie at or after the read position, in that order,
+- each half is loaded, filled and counted as landed exactly as the harness
+  counted for the tile it holds, and holds that tile's command,
+- the writer and reader pointers of the control, token pass included, equal
+  the harness positions, with the reader one read ahead while a read is at
+  s1,
+- the pipeline valid bits, the release flag and the quarters at s1 and s2
+  match the read at each stage,
+- the write queue holds exactly the pushed lane rows not yet landed, in
+  order, each with its expected data,
+- every RAM word of a lane row landed for a tile in flight holds that lane
+  row's data, and the tag is queued or landed where its state says,
+- the word read at s1 arrives at s2 from the expected bank.
+
+RAM words that no tile in flight has landed are left free. This allows a stale
+tag from a released tile and any value after power-up. The reader must not
+reach such a word, and ``a_read_written`` with the landed counts of the halves
+makes that part of the induction.
+
+We reduced the parameters to keep each run within the time limit:
+
+- The lane row is cut to three bits per quarter, enough to tell the four
+  quarters of the tag from each other and from an untagged row.
+- The lane row index is cut from 8 to 4 bits, so a half holds 16 lane rows.
+  The buffer takes the bank from bit 0 of the row and the word address from
+  the half and the other bits, the same slicing at any width, and the
+  control counts landed lane rows in 9 bits at every width. On an
+  earlier form of this harness a run with 8 bits at one quarter stopped at
+  the 600 s limit without a result, and one with 5 bits at four quarters
+  passed in 402 s.
+- The accumulator address is cut to match. It plays no part in the order.
+
+Batch (1 to 8) and the quarter counts (1 and 4) are those of the design.
+
+Results
+~~~~~~~
 
 .. list-table::
    :header-rows: 1
 
    * - Task (``make -C formal/tilebuf``)
      - Quarters
+     - Lane row index
+     - Mode and engine
      - Depth
      - Result
      - Time
-   * - ``bmc_q1``
+   * - ``prove_q1``
      - 1
-     - 16
-     - pass
-     - 75 s
-   * - ``bmc_q4``
+     - 4 bits
+     - k-induction, ``smtbmc yices``
+     - 3
+     - pass, unbounded
+     - 41 s
+   * - ``prove_q4``
      - 4
+     - 4 bits
+     - k-induction, ``smtbmc yices``
+     - 3
+     - pass, unbounded
+     - 55 s
+   * - ``cover_q1``
+     - 1
+     - 2 bits
+     - cover, ``smtbmc boolector``
+     - 60
+     - every cover reached
+     - 5 s
+   * - ``cover_q4``
+     - 4
+     - 2 bits
+     - cover, ``smtbmc boolector``
+     - 60
+     - every cover reached
+     - 64 s
+
+The cover runs show that the proof is not vacuous. To reach the deep covers in
+time they offer every command, lane row, table and credit as soon as it is
+allowed (``PRS_FORMAL_PACED``), and they use four lane rows per half. Each
+trace they find is also a trace of the harness in the proof. The covers are
+reached at these steps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover
+     - One quarter
+     - Four quarters
+   * - ``c_bank_conflict``: a read at s1 while a queued lane row waits
+     - 6
+     - 6
+   * - ``c_replay``: the tagged row in the second token pass
+     - 8
      - 26
-     - pass
-     - 262 s
+   * - ``c_replay_last_quarter``: the same in the last quarter pass
+     - 8
+     - 44
+   * - ``c_reuse_replay``: the tagged row in the second token pass of a tile
+       whose half was last held by a tile with batch above 1
+     - 17
+     - not run
 
-With one quarter the cover run (``cover_q1``) reaches a bank conflict at
-step 6, the tagged row in a replayed pass at step 8 and in the third tile,
-which reuses the first half, at step 12, so depth 16 covers a full reuse
-cycle of the halves. With four quarters (``cover_q4``) the tagged row is read
-in its last quarter of the first token pass at step 25, so depth 26 covers
-the four quarter passes of one token. That cover run was stopped at step 25
-before it reached a replayed pass, so the four-quarter run covers neither a
-replay nor the reuse of a half. PDR (``abc pdr``) on the one-quarter harness
-was stopped after 14 minutes without a result.
+With four quarters every quarter pass of a one-row tile waits about six cycles
+for its table, so the reuse cover lies near step 100 there, which is beyond a
+cover run of ten minutes. It is not part of ``cover_q4``. One longer attempt
+to depth 110 ended at step 30 with an engine error and was not repeated.
+Because the proof is unbounded, no depth has to cover a reuse cycle, and the
+cover table only shows that the harness reaches these states.
 
-The times were measured with ``make -C formal/dec`` and ``make -C
-formal/tilebuf`` on the shared machine at a load average between 9 and 21 on
-eight cores. A failed assertion, an engine error or a time-out makes sby exit
-non-zero, which fails ``make formal``.
+The times were measured with ``make -C formal/tilebuf`` on the shared machine
+at a load average between 18 and 23 on six cores. Two earlier runs, before the
+last edits to the harness, took up to 61 s, 91 s, 9 s and 90 s. Each tile buffer task stops at 600 s. A failed
+assertion, a failed induction step, an unreached cover, an engine error or a
+time-out makes sby exit non-zero, which fails ``make formal``.
 
-As a check that these runs can fail, one fault per harness was planted in a
-copy of the tree. They are not rows of the planted test bug table.
+As a check that these runs can fail, faults were planted one at a time in
+copies of the tree. They are not rows of the planted test bug table.
 
 - The gearbox places every lane from the head of its queue, ignoring the
   lanes a packed lane third skips (``head`` for ``shifted`` in the lane
@@ -473,16 +744,50 @@ copy of the tree. They are not rows of the planted test bug table.
 - The decoder pushes a full sub-beat count on the last beat of a tile
   (``sub_count`` without the ``sub_end`` case). ``front_bmc_l96`` fails
   ``a_push_count`` at step 6.
-- The tile buffer selects the other bank at s2. ``bmc_q1`` fails at step 7.
-  Sby could not write the trace of this run, so the failed property was not
-  read from it.
 
-The first and third faults were also planted in copies for the unit
+For the tile buffer, the tasks ``bmc_q1`` and ``bmc_q4`` (``smtbmc yices``,
+depth 13, two-bit lane row index, not part of ``make formal``) build the
+harness without its invariants (``PRS_FORMAL_NO_INVARIANTS``), so that a fault
+shows in the properties themselves. On the design as it is they pass in 491 s
+and 144 s. Each fault below was run with the same task:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Task
+     - First failure
+   * - The tile buffer selects the other bank at s2.
+     - ``bmc_q1``
+     - ``a_read_data``, step 7
+   * - The quarter select takes the quarters in reverse order.
+     - ``bmc_q4``
+     - ``a_read_data``, step 7
+   * - A lane row may enter one row ahead of the landings (``<=`` for ``<``
+       in ``row_written`` of ``prs_lut_ctrl``).
+     - ``bmc_q1``
+     - ``a_read_written``, step 5
+   * - The queue writes on a bank conflict instead of the read winning.
+     - ``bmc_q1``
+     - ``a_read_data``, step 7
+   * - A half is released at the end of the first token pass instead of the
+       last (``last_pass`` left out of ``release_s1``).
+     - ``bmc_q1``
+     - ``a_read_written``, step 10
+   * - The write address drops the half bit.
+     - ``bmc_q1``
+     - ``a_read_data``, step 8
+
+With the invariants in place, the bank fault leaves ``prove_q1`` undecided
+(the induction step fails ``a_read_data``) and the early release leaves
+``prove_q4`` undecided (``i_pipeline``), so both fail the target.
+
+The gearbox fault and the bank fault were also planted in copies for the unit
 testbenches at 96 lanes. In the decoder testbench ``symbol_first_placed``
 stops ``sweep_two_bit`` at 6,396 ns, and in the array testbench
 ``tilebuf_tracked_row`` stops the first test at 440 ns. At 24 lanes the tile
-buffer reads through the quarter select, which the bank fault does not
-touch, and all 22 array tests passed with it.
+buffer reads through the quarter select, which the bank fault does not touch,
+and all 22 array tests passed with it.
 
 Coverage
 --------

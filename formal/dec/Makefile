@@ -1,13 +1,27 @@
 BUILD ?= ../../build/formal_dec
 
-TASKS := front_bmc_l96 front_bmc_l24 gearbox_bmc_l96 gearbox_bmc_l24
+# The gearbox stages are k-induction, so an induction step that fails leaves
+# them undecided and sby exits non-zero, as it does on a failed assertion, a
+# cover not reached or the time limit. The queue stage does not finish within
+# the limit, and the lane-row stage assumes the queue stage's facts, so both
+# run only by name, as do the cover runs that measure the reuse cycle.
+CHECKS := gearbox_shape_l96 gearbox_shape_l24 gearbox_bmc_l96 gearbox_bmc_l24 \
+          front_bmc_l96 front_bmc_l24
+GEARBOX := gearbox_shape_l96 gearbox_shape_l24 gearbox_rows_l96 gearbox_rows_l24 \
+           gearbox_bmc_l96 gearbox_bmc_l24 gearbox_cover_l96 gearbox_cover_l24
+FRONT := front_bmc_l96 front_bmc_l24 front_cover_l96 front_cover_l24
+UNDECIDED := gearbox_queue_l96 gearbox_queue_l24
 
-all: $(TASKS)
+all: $(CHECKS)
 
-front_%:
+$(FRONT): front_%:
 	mkdir -p $(BUILD)
 	TMPDIR=/tmp sby -f -d $(BUILD)/$@ prs_dec.sby $*
+	@grep -h "Elapsed clock time" $(BUILD)/$@/logfile.txt
 
-gearbox_%:
+$(GEARBOX) $(UNDECIDED): gearbox_%:
 	mkdir -p $(BUILD)
 	TMPDIR=/tmp sby -f -d $(BUILD)/$@ prs_dec_gearbox.sby $*
+	@grep -h "Elapsed clock time" $(BUILD)/$@/logfile.txt
+
+.PHONY: all $(GEARBOX) $(FRONT) $(UNDECIDED)

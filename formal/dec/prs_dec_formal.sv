@@ -48,24 +48,15 @@ module prs_dec_formal #(
   localparam [1:0] TAG2 = PRS_TRIT_NEG;  // first trit of the second
 
   // HELD CHOICES
-  reg init_done = 1'b0;
-  wire [2*TILE_W+20-1:0] held_now = {
-    track_tile1, track_row1, track_group1, track_tile2, track_row2, track_group2
+  // Key 0 is the first tagged group and key 1 the second, which comes later.
+  localparam integer TRACK_COUNT = 2;
+  localparam integer TRACK_W = TILE_W + 10;
+
+  wire [TRACK_COUNT*TRACK_W-1:0] track_keys = {
+    track_tile2, track_row2, track_group2, track_tile1, track_row1, track_group1
   };
-  reg [2*TILE_W+20-1:0] held;
 
-  always @(posedge clk) begin
-    init_done <= 1'b1;
-    held <= held_now;
-  end
-
-  assume property (@(posedge clk) !init_done || (held_now == held));
-  assume property (@(posedge clk) init_done == rst_n);
-
-  // Stream order of the symbols: the first comes strictly before the second.
-  assume property (@(posedge clk)
-      (track_tile1 < track_tile2) || ((track_tile1 == track_tile2) && (track_row1 < track_row2)) ||
-      ((track_tile1 == track_tile2) && (track_row1 == track_row2) && (track_group1 < track_group2)));
+  `include "prs_formal_track.svh"
 
   // TILE COMMANDS
   reg [TILE_W-1:0] tc_count;  // tile commands taken

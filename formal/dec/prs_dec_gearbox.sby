@@ -1,29 +1,42 @@
 [tasks]
-prove_l96 prove l96
-prove_l24 prove l24
-bmc_l96 bmc l96
-bmc_l24 bmc l24
-cover_l96 cover l96
-cover_l24 cover l24
+shape_l96 prove s0_l96
+shape_l24 prove s0_l24
+queue_l96 prove s1_l96
+queue_l24 prove s1_l24
+rows_l96 prove s2_l96
+rows_l24 prove s2_l24
+cover_l96 cover s3_l96
+cover_l24 cover s3_l24
+bmc_l96 bmc s3_l96
+bmc_l24 bmc s3_l24
 
 [options]
 prove: mode prove
+prove: depth 2
+cover: mode cover
+cover: depth 24
 bmc: mode bmc
 bmc_l96: depth 6
 bmc_l24: depth 8
-cover: mode cover
-cover: depth 24
+timeout 600
 
 [engines]
-prove: abc pdr
-bmc: abc bmc3
+prove: smtbmc bitwuzla
 cover: smtbmc yices
+bmc: abc bmc3
 
 [script]
-l96: read_slang -D PRS_FORMAL -G LANES=96 --top prs_dec_gearbox_formal -I rtl/include rtl/common/prs_gated_reg.v rtl/dec/prs_dec_gearbox.v prs_dec_gearbox_formal.sv
-l24: read_slang -D PRS_FORMAL -G LANES=24 --top prs_dec_gearbox_formal -I rtl/include rtl/common/prs_gated_reg.v rtl/dec/prs_dec_gearbox.v prs_dec_gearbox_formal.sv
+s0_l96: read_slang -D PRS_FORMAL -G LANES=96 -G STAGE=0 --top prs_dec_gearbox_formal -I rtl/include -I formal/include rtl/common/prs_gated_reg.v rtl/dec/prs_dec_gearbox.v prs_dec_gearbox_formal.sv
+s0_l24: read_slang -D PRS_FORMAL -G LANES=24 -G STAGE=0 --top prs_dec_gearbox_formal -I rtl/include -I formal/include rtl/common/prs_gated_reg.v rtl/dec/prs_dec_gearbox.v prs_dec_gearbox_formal.sv
+s1_l96: read_slang -D PRS_FORMAL -G LANES=96 -G STAGE=1 --top prs_dec_gearbox_formal -I rtl/include -I formal/include rtl/common/prs_gated_reg.v rtl/dec/prs_dec_gearbox.v prs_dec_gearbox_formal.sv
+s1_l24: read_slang -D PRS_FORMAL -G LANES=24 -G STAGE=1 --top prs_dec_gearbox_formal -I rtl/include -I formal/include rtl/common/prs_gated_reg.v rtl/dec/prs_dec_gearbox.v prs_dec_gearbox_formal.sv
+s2_l96: read_slang -D PRS_FORMAL -G LANES=96 -G STAGE=2 --top prs_dec_gearbox_formal -I rtl/include -I formal/include rtl/common/prs_gated_reg.v rtl/dec/prs_dec_gearbox.v prs_dec_gearbox_formal.sv
+s2_l24: read_slang -D PRS_FORMAL -G LANES=24 -G STAGE=2 --top prs_dec_gearbox_formal -I rtl/include -I formal/include rtl/common/prs_gated_reg.v rtl/dec/prs_dec_gearbox.v prs_dec_gearbox_formal.sv
+s3_l96: read_slang -D PRS_FORMAL -G LANES=96 -G STAGE=3 --top prs_dec_gearbox_formal -I rtl/include -I formal/include rtl/common/prs_gated_reg.v rtl/dec/prs_dec_gearbox.v prs_dec_gearbox_formal.sv
+s3_l24: read_slang -D PRS_FORMAL -G LANES=24 -G STAGE=3 --top prs_dec_gearbox_formal -I rtl/include -I formal/include rtl/common/prs_gated_reg.v rtl/dec/prs_dec_gearbox.v prs_dec_gearbox_formal.sv
 prep -top prs_dec_gearbox_formal
 flatten
+memory_map
 techmap
 opt -fast
 setundef -anyseq
@@ -32,4 +45,6 @@ setundef -anyseq
 rtl/include/prs_defs.vh ../../rtl/include/prs_defs.vh
 rtl/common/prs_gated_reg.v ../../rtl/common/prs_gated_reg.v
 rtl/dec/prs_dec_gearbox.v ../../rtl/dec/prs_dec_gearbox.v
+formal/include/prs_formal_track.svh ../include/prs_formal_track.svh
+prs_dec_gearbox_invariants.svh
 prs_dec_gearbox_formal.sv

@@ -2,6 +2,8 @@
 module prs_dec_gearbox_formal #(
     parameter integer LANES    = 96,
     parameter integer MAX_ROWS = 4,
+    parameter integer MAX_GROUPS = 96,
+    parameter integer STAGE = 3,  // proof stage, see STAGES
     parameter integer TILE_W   = 3
 ) (
     input wire clk,
@@ -34,22 +36,15 @@ module prs_dec_gearbox_formal #(
   localparam [1:0] TAG2 = PRS_TRIT_NEG;
 
   // HELD CHOICES
-  reg init_done = 1'b0;
-  wire [2*TILE_W+20-1:0] held_now = {
-    track_tile1, track_row1, track_group1, track_tile2, track_row2, track_group2
+  // Key 0 is the first tagged group and key 1 the second, which comes later.
+  localparam integer TRACK_COUNT = 2;
+  localparam integer TRACK_W = TILE_W + 10;
+
+  wire [TRACK_COUNT*TRACK_W-1:0] track_keys = {
+    track_tile2, track_row2, track_group2, track_tile1, track_row1, track_group1
   };
-  reg [2*TILE_W+20-1:0] held;
 
-  always @(posedge clk) begin
-    init_done <= 1'b1;
-    held <= held_now;
-  end
-
-  assume property (@(posedge clk) !init_done || (held_now == held));
-  assume property (@(posedge clk) init_done == rst_n);
-  assume property (@(posedge clk)
-      (track_tile1 < track_tile2) || ((track_tile1 == track_tile2) && (track_row1 < track_row2)) ||
-      ((track_tile1 == track_tile2) && (track_row1 == track_row2) && (track_group1 < track_group2)));
+  `include "prs_formal_track.svh"
 
   // TILES
   // A tile's shape is chosen at its first push. Every push but the last of a
@@ -75,7 +70,7 @@ module prs_dec_gearbox_formal #(
   wire in_ready;
 
   assume property (@(posedge clk) new_pack != 2'd3);
-  assume property (@(posedge clk) (new_groups != 7'd0) && (new_groups <= 7'd96));
+  assume property (@(posedge clk) (new_groups != 7'd0) && (new_groups <= MAX_GROUPS));
   assume property (@(posedge clk) (new_rows != 3'd0) && (new_rows <= MAX_ROWS));
   assume property (@(posedge clk) !push || in_ready);
   assume property (@(posedge clk) !(push && first) || (push_tile != TILES - 1));
@@ -228,19 +223,24 @@ module prs_dec_gearbox_formal #(
   // ORDER AND PLACEMENT
   // Each tag leaves in exactly one lane row and lane, which a lost, doubled
   // or reordered group would break for some choice of the tracked positions.
-  a_tag1_placed :
-  assert property (@(posedge clk) !(rst_n && lr_fire) || (tag1_lanes == want1));
-  a_tag2_placed :
-  assert property (@(posedge clk) !(rst_n && lr_fire) || (tag2_lanes == want2));
-  a_tag_order :
-  assert property (@(posedge clk) !(rst_n && lr_fire && here2) || seen1 || here1);
-
   // Lane rows come only from pushed tiles, and the tile end tag matches.
-  a_row_from_tile :
-  assert property (@(posedge clk)
-      !(rst_n && lr_valid) || (row_tile != push_tile) || (push_done != 10'd0));
-  a_row_tile_end :
-  assert property (@(posedge clk) !(rst_n && lr_valid) || (lr_tile_end == row_tile_end));
+  generate
+    if (STAGE >= 2) begin : g_checks
+      a_tag1_placed :
+      assert property (@(posedge clk) !(rst_n && lr_fire) || (tag1_lanes == want1));
+      a_tag2_placed :
+      assert property (@(posedge clk) !(rst_n && lr_fire) || (tag2_lanes == want2));
+      a_tag_order :
+      assert property (@(posedge clk) !(rst_n && lr_fire && here2) || seen1 || here1);
+      a_row_from_tile :
+      assert property (@(posedge clk)
+          !(rst_n && lr_valid) || (row_tile != push_tile) || (push_done != 10'd0));
+      a_row_tile_end :
+      assert property (@(posedge clk) !(rst_n && lr_valid) || (lr_tile_end == row_tile_end));
+    end
+  endgenerate
+
+  `include "prs_dec_gearbox_invariants.svh"
 
   // REACHABILITY
   // The bounded runs must reach these within their depth: a packing change
