@@ -52,13 +52,27 @@ Units
      - floating-point scaling, output buffer, output writes
    * - Wrappers
      - ``rtl/common``
-     - ``prs_ram_sp``, ``prs_clk_gate``, ``prs_sync_rst``, ``prs_fifo``
-     - RAM, clock gate, reset synchronizer, FIFO
+     - ``prs_ram_sp``, ``prs_ram_sp_keep``, ``prs_clk_gate``,
+       ``prs_sync_rst``, ``prs_fifo``
+     - RAM, RAM with a held read word, clock gate, reset synchronizer, FIFO
 
 Every unit uses ``clk`` and the synchronized reset ``rst_n``. Signals leaving
 a unit carry the unit prefix (``prs_wf_valid``). Every stream is valid/ready
 with a registered valid and data, except the pulse interfaces named below,
 whose receiver always accepts.
+
+A RAM macro's read port is defined only in the cycle after a read. Readers
+that use a word on a later cycle instantiate ``prs_ram_sp_keep`` instead of
+``prs_ram_sp``. It has the same ports plus ``rst_n``, and its ``rdata`` holds
+the last word read until the next read. A flag set in the cycle after a read
+selects the macro's output in that cycle, and a ``prs_gated_reg`` loaded on
+the same flag supplies the word on every later cycle, so the held word adds
+no cycle of latency. A write does not replace the held word. The beat buffer
+of the activation unit, the offset and residual stores of the correction
+unit, and the scale store and output buffer of dequantize use it. The pair
+store of dequantize keeps its own register, because a straddling operation
+takes its upper rows from the read in flight and its lower rows from the
+word read before, in the same cycle.
 
 Job slots and commands
 ----------------------
@@ -284,18 +298,20 @@ Offsets are stored 32 to a word, even words in one RAM bank and odd words
 in the other, so the three offsets of a lane row, which may straddle two
 words, are read in one cycle. Residuals are stored one decoder beat (seven
 rows) to a word. A read is skipped when its word is the one read last, which
-lets the metadata writes take those cycles. Because the RAM output is valid
-only in the cycle after a read, each word read is copied into flops in that
-cycle, and a skipped read takes its word from the copy. A write to the
-copied word clears its tag.
+lets the metadata writes take those cycles. Each RAM holds its last read
+word (``prs_ram_sp_keep``), so a skipped read takes its word from there. A
+write to that word clears its tag.
 
 In the array a lane row claims an entry of an eight-entry queue as it
-enters, and the entry is read into the pipeline four cycles later. At s6 each
+enters, and the entry is read into the pipeline four cycles later. The queue
+is a ``prs_gated_fifo`` and keeps 35 bits of each third (26 integer and 9
+fraction bits), because every entry is inside the 2^25 row bound. At s6 each
 third's lookup sum, shifted left by 9, gets its own entry, and the row sum of
 an unpacked per-row tile gets the total of the three entries, formed one
-stage earlier, so no add follows another in one stage. From s7 on the parts
-are 40 bits wide, and the accumulator word of eight rows is padded to 512
-bits to fit two 256-bit macros.
+stage earlier, so no add follows another in one stage. Parts and row
+accumulators are formed in 35 bits and extended to 40 bits at
+``prs_lut_sp_value``. The accumulator word of eight 35-bit rows (280 bits)
+is padded to 512 bits to fit two 256-bit macros.
 
 In build R the dequantize unit keeps the low part of each per-group product,
 so a step of the compensated sum takes a third add and 15 cycles instead of
@@ -331,6 +347,16 @@ therefore depend on registers only, and ``prs_lut_lr_ready`` drives only the
 output registers and the skid's valid bit. Later sub-rows are written
 only while no lane row is offered, so with 24 lanes a skid that is full holds
 the next sub-row back.
+
+The room test also starts from registers. The number of groups the head
+sub-row takes is held in a register and set one cycle ahead from the state
+the head moves to: the next sub-row of the same lane row, the first sub-row
+of the next lane row, or the first sub-row of the next tile. Each held tile
+shape keeps the groups of its first sub-row, computed when the shape is
+pushed. While the next head is still to be pushed, the register takes the
+value of the decoder's current shape on every cycle, so its select does not
+wait for the push. The decoder's ready is then a compare of the sub-beat's
+group count with the free groups now and after the head's pop.
 
 .. list-table::
    :header-rows: 1
@@ -449,8 +475,8 @@ The RAM read data is valid only in the cycle after its read, and every
 reader in the unit takes it in that cycle:
 
 - the q buffer pushes each read entry into a four-entry prefetch FIFO;
-- the beat buffer uses a fresh half directly and keeps it for the second
-  group, which it takes from the copy on any later cycle;
+- the beat buffer reads each half through ``prs_ram_sp_keep`` and takes the
+  second group of a half from the held word on any later cycle;
 - the scratchpad aligns the two words it read and registers the result,
   which the table builder takes exactly two cycles after its read.
 
@@ -529,6 +555,15 @@ register at s6, the only cycle in which the macro's read port is defined. A
 lane row never uses a word read for an earlier one. Entry reserves the port
 for the read and for the write-backs at s9 and s10, so a read never meets a
 write. The bound checker of the accumulate stage asserts both rules.
+
+At s7 the lane row's window is its first word and the next one, 16 rows. A
+lane row adds to rows ``lane0`` to ``lane0`` + 2 of the window only, so each
+of the three positions picks its row, adds its part in one adder and puts
+the sum back. The sums are registered for the span values at s8, and a
+direct group span (96 lanes) adds its parts to zero. The window's first word
+is registered for the write-back at s9. A straddling lane row's second word
+is in the current-word register at s8, and its write-back at s10 is loaded
+from there.
 
 Reorder buffer
 ~~~~~~~~~~~~~~
@@ -742,21 +777,23 @@ different macros for as long as both go on, so a backlog drains at one bundle
 per cycle even while the array sends one per cycle.
 
 The write-back reads the two 256-bit words of a beat from the output buffer.
-A RAM macro's read data is valid only in the cycle after the read, so each
-word is loaded into a register in that cycle. The high word drives the W
-channel straight from the read port in that cycle and from its register while
-the beat waits for ready. The next beat's first read goes out in the cycle the
+The low word is loaded into a register in the cycle after its read. The high
+word drives the W channel from the output buffer's held read word
+(``prs_ram_sp_keep``), which no read replaces while the beat waits for ready
+(``a_high_word_kept``). The next beat's first read goes out in the cycle the
 held beat is taken, so a beat leaves at most every other cycle. Write
 responses return in burst order, and the address of a failing burst is found
 by a second walk over the row block's bursts.
 
 The pair store and the scale store skip a read when the word they need is the
-one read last (a tag hit). Each keeps the word it read in a register, loaded
-in the cycle after the read, and a hit is served from that register.
+one read last (a tag hit). The scale store's banks hold their last read word
+(``prs_ram_sp_keep``). The pair store keeps the word it read in its own
+register, loaded in the cycle after the read, because a straddling operation
+needs that word and the next read's data in the same cycle.
 
 The issue register, the pair word being gathered, the output word being
-gathered, the write-back's two words, the held words of the pair and scale
-stores, the tile command ring and the scale beats load on gated clocks instead
+gathered, the write-back's low word, the pair store's held word, the held
+read words of the RAM wrappers, the tile command ring and the scale beats load on gated clocks instead
 of through enable muxes. A free ring entry and a free scale beat entry load on
 every cycle in which they are ready, so these gates are enabled from flops
 alone and not from the sender's valid.
@@ -920,35 +957,35 @@ can hold divided by the worst case.
      - 2 * S
      - 4.03
    * - Correction entry, per row or tensor
-     - ``sum_s6`` of ``prs_cor_math``, ``entry_s6`` of ``prs_lut_acc``
-     - 40, 9 fraction
+     - ``sum_s6`` of ``prs_cor_math``, ``cv_s6`` of ``prs_lut_acc``
+     - 40 in ``prs_cor_math``, 35 in the array, 9 fraction
      - 8,550,656
      - 2 * S + R
-     - 125.6
+     - 125.6, 3.92 in the array
    * - Correction entry, per group
      - as above
-     - 40, 9 fraction
+     - 40 in ``prs_cor_math``, 35 in the array, 9 fraction
      - 260,096
      - 2 * 128 * 127 + R
-     - 4,128
+     - 4,128, 129.0 in the array
    * - Row part of a lane row, build R
      - ``part_s7``
-     - 40, 9 fraction
+     - 35, 9 fraction, held sign-extended to 40
      - 8,599,424
      - 96 * 508 + 2 * S + R
-     - 124.9
+     - 3.90
    * - Group part and scale-group span, build R
      - ``part_s7``, ``prs_lut_sp_value``
-     - 40, 9 fraction
+     - 35, 9 fraction (40 at the port)
      - 276,352
      - 3 * 128 * 127 + R
-     - 3,885
+     - 121.4
    * - Row accumulator and row span, build R
      - accumulator words, ``prs_lut_sp_value``
-     - 40, 9 fraction
+     - 35, 9 fraction (40 at the port)
      - 32,056,832
      - 3 * S + 86 * R
-     - 33.5
+     - 1.047
    * - Quantized activation
      - ``prs_act_q_s10``
      - 8
