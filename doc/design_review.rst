@@ -288,10 +288,9 @@ use the same columns.
        the unit testbenches drove inputs just after the rising edge to hide
        it.
      - medium
-     - The model is the transparent-low latch of the library cell. The
-       array testbench changes its inputs at a random point of each cycle,
-       and the correction and table builder testbenches drive at the
-       falling edge.
+     - The model is the transparent-low latch of the library cell. Every
+       unit testbench changes its inputs at a random point of each cycle,
+       in the high or the low phase, seeded from the test's seed.
      - the unit testbenches of ``make test``. With the old model put back on
        a copy, the array testbench's ``random_shapes`` fails.
    * - CR-14
@@ -397,12 +396,14 @@ use the same columns.
        lost or reordered group between the read port and the array was
        found only by simulation.
      - high
-     - Bounded proofs with two tracked symbols of the decoder and gearbox
-       (across a packing change) and of the tile buffer (one and four
-       quarters, batch 2), with the same properties as SVA in the bound
-       checkers. The depths reached do not cover a whole reuse cycle of the
-       gearbox or a replay in the four-quarter run, so these parts are not
-       yet proved.
+     - The tile buffer is proved by k-induction at one and four quarters,
+       batch 1 to 8, with a tagged lane row chosen at its push. The decoder
+       and gearbox have bounded proofs with two tracked symbols across a
+       packing change, and the gearbox's shape invariants are proved by
+       k-induction. The depths reached do not cover a third tile of the
+       gearbox or the decoder, and the gearbox's queue invariants stay
+       undecided, so these parts are not yet proved. The same properties
+       are SVA in the bound checkers.
      - ``make formal`` (decoder, gearbox, tile buffer), and the checkers in
        every unit and top-level run
    * - CR-25
@@ -414,3 +415,49 @@ use the same columns.
        cover point of ``prs_top_cov`` and the unit checkers. ``make test``
        runs the proofs.
      - ``.ci/run`` (``make test RTL_COVERAGE=1``, ``make coverage``)
+   * - CR-26
+     - ``make synth LANES=24 BUILD_R=1`` failed setup at WC by 39.0 ps on
+       a path of 37 cells from the gearbox's tile shape pointer
+       (``shape_rd``) through the head shape, the groups of the head
+       sub-row, the queue room and the decoder's issue into its group
+       counter. The same path passed by a small margin at 24 lanes in
+       build D and at 96 lanes.
+     - high
+     - The groups of the head sub-row are a register set one cycle ahead,
+       and each held shape keeps the groups of its first sub-row, so the
+       room test and the issue start from registers. The ports of
+       ``prs_dec`` see the same cycles.
+     - ``make synth UNIT=dec`` at 24 lanes in both builds and at 96 lanes
+       in build R, ``make synth LANES=24 BUILD_R=1``, the decoder testbench
+       at both widths and builds, ``make test-top-l24`` and
+       ``test_target_packing_change``
+   * - CR-27
+     - The array of the 24-lane build R engine was 63,320 cells, above the
+       aim of about 60,000 cells per unit for the layout configuration. Its
+       correction queue was a flop FIFO of 120-bit entries, and its
+       accumulate stage added 40-bit parts with sixteen row adders.
+     - medium
+     - Build R sums are kept in 35 bits, which hold the written row bound,
+       and extended to 40 bits at the span port. The queue is a
+       ``prs_gated_fifo``, and three row adders replace the sixteen. The
+       unit run gives 55,149 cells.
+     - ``make synth UNIT=lut`` at 24 lanes in both builds and at 96 lanes
+       in build R, the array testbench in all four variants (each test ends
+       on the same cycle as before), ``make test-top-l24`` and the bound
+       checkers ``a_entry_fits`` and ``a_sum_exact``
+   * - CR-28
+     - The RAM word kept for a later cycle (a flag set after a read, a
+       register loaded on it and a fresh-or-kept select) was written out by
+       hand in the activation beat buffer, the three correction stores, the
+       dequantize scale store and the write-back's high word.
+     - low
+     - One wrapper, ``prs_ram_sp_keep``, holds the last word read, and every
+       reader that needs a held word uses it. The write-back's high word is
+       the output buffer's held word, and ``a_high_word_kept`` asserts that
+       no read replaces it while the beat waits. The pair store keeps its own
+       register, because a straddling operation needs two words at once.
+     - eqy on ``prs_cor_meta`` and ``prs_dq_scale`` (old against new, both
+       widths), an sby miter on ``prs_act_rbuf`` (data compared while
+       valid), the unit testbenches of act, cor and dq at both widths and
+       builds, ``make test-top-l24``, M33 (eqy) and M35, now in the wrapper
+

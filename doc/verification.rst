@@ -19,6 +19,14 @@ level only. The reset tests also run at four more seeds (``SEEDS`` in the
 ``Makefile``), each changing the simulator's random initial values and the
 stimulus.
 
+Every unit testbench changes its inputs at a random point of each cycle,
+after the rising edge in either the high or the low phase but never on an
+edge, because the clock gate model is a transparent-low latch and a unit
+must take inputs that settle at any time before the next rising edge. The
+drive points come from a generator seeded from the test's seed
+(``COCOTB_RANDOM_SEED``, set from ``SEED`` by each Makefile), which is logged
+at the start of every test.
+
 Test plan
 ---------
 

@@ -257,8 +257,10 @@ module prs_tbl_chk #(
 
   // RESET AND FLUSH
   // Checked from the second edge of a reset, because the flops start at
-  // random values in simulation and only a reset edge clears them.
-  logic reset_held;
+  // random values in simulation and only a reset edge clears them. The flag
+  // itself starts low, or a reset held from time 0 would be checked at its
+  // first edge.
+  logic reset_held = 1'b0;
 
   always_ff @(posedge clk) begin
     reset_held <= !rst_n;

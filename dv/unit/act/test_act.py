@@ -4,7 +4,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import RisingEdge, Timer
 
 from act_model import ERR_X_NONFINITE, ERR_X_READ, first_error, quantize_token
 
@@ -16,6 +16,17 @@ JI_X_STRIDE = 157
 SPAD_BYTES = 65536
 LANES = int(os.environ.get("LANES", "96"))
 RESP_SLVERR = 2
+CLOCK_PS = 2000
+
+
+# DRIVE POINT
+# Inputs change at a random time after each rising edge, in the high phase or
+# the low phase, as flop outputs and the logic after them would. The clock gate
+# model is a latch, so a change on an edge would hide a race that silicon has.
+def drive_delay(rng):
+    """Picoseconds from the rising edge to the drive point, never on an edge."""
+    delay = rng.randrange(1, CLOCK_PS - 1)
+    return delay + 1 if delay >= CLOCK_PS // 2 else delay
 
 
 def random_bf16(rng, exp_low=100, exp_high=140, zero_rate=0.02):
@@ -67,6 +78,8 @@ class Env:
                  noise_rate=0.3):
         self.dut = dut
         self.rng = random.Random(seed)
+        # A separate generator keeps the stimulus of a seed the same at any drive point
+        self.drive_rng = random.Random(cocotb.RANDOM_SEED)
         self.latency = latency
         self.r_gap = r_gap
         self.ar_stall = ar_stall
@@ -138,8 +151,13 @@ class Env:
         return (int(self.dut.prs_act_tokens.value) >> (4 * slot)) & 0xF
 
     # ONE CYCLE
-    # Everything is sampled and driven at the falling edge, so a handshake
+    # Everything is sampled and driven at the drive point, so a handshake
     # happens at the next rising edge exactly when both sides show it here.
+    # The step reads every output before its writes take effect.
+    async def drive_point(self):
+        await RisingEdge(self.dut.clk)
+        await Timer(drive_delay(self.drive_rng), unit="ps")
+
     def step(self):
         dut = self.dut
         self.cycle += 1
@@ -337,12 +355,13 @@ class Env:
 
 async def start(dut, seed, **kwargs):
     env = Env(dut, seed, **kwargs)
+    dut._log.info("drive points from seed %d, stimulus from seed %d", cocotb.RANDOM_SEED, seed)
     env.reset_inputs()
     dut.rst_n.value = 0
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
     for _ in range(5):
         await RisingEdge(dut.clk)
-    await FallingEdge(dut.clk)
+    await Timer(drive_delay(env.drive_rng), unit="ps")
     dut.rst_n.value = 1
     return env
 
@@ -352,13 +371,13 @@ async def run(env, jobs, max_cycles=60_000):
         env.add(job)
     limit = env.cycle + max_cycles
     while env.busy():
-        await FallingEdge(env.dut.clk)
+        await env.drive_point()
         env.step()
         if env.cycle > limit:
             env.fail(f"watchdog: {len(env.queue)} queued, {len(env.active)} active")
             break
     for _ in range(8):
-        await FallingEdge(env.dut.clk)
+        await env.drive_point()
         env.step()
     if not int(env.dut.prs_act_idle.value):
         env.fail("unit not idle at the end")

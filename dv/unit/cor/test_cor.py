@@ -6,7 +6,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from cor_model import (ACC_W, JI_W, SCALE_GROUP, SCALE_ROW, SCALE_TENSOR, Job, ceil_div,
                        e4m3)
@@ -16,6 +16,17 @@ QUARTERS = 96 // LANES
 TIMEOUT_CYCLES = 200000
 LUT_QUEUE = 8  # correction entries the array can hold ahead of its lane rows
 TSUM_W = 24
+CLOCK_PS = 10000
+
+
+# DRIVE POINT
+# Inputs change at a random time after each rising edge, in the high phase or
+# the low phase, as flop outputs and the logic after them would. The clock gate
+# model is a latch, so a change on an edge would hide a race that silicon has.
+def drive_delay(rng):
+    """Picoseconds from the rising edge to the drive point, never on an edge."""
+    delay = rng.randrange(1, CLOCK_PS - 1)
+    return delay + 1 if delay >= CLOCK_PS // 2 else delay
 
 
 def to_signed(value, bits=ACC_W):
@@ -30,6 +41,8 @@ class Bench:
                  shuffle=False, repeat_p=0.0, extra_p=0.5, array_p=1.0):
         self.dut = dut
         self.rng = random.Random(seed)
+        # A separate generator keeps the stimulus of a seed the same at any drive point
+        self.drive_rng = random.Random(cocotb.RANDOM_SEED)
         self.cv_ready_p, self.beat_p, self.tc_p = cv_ready_p, beat_p, tc_p
         self.chunk_gap, self.shuffle = chunk_gap, shuffle
         self.repeat_p, self.extra_p, self.array_p = repeat_p, extra_p, array_p
@@ -137,8 +150,10 @@ class Bench:
                      "prs_tbl_qs_last", "prs_lut_cv_ready", "prs_seq_flush"):
             getattr(dut, name).value = 0
         for _ in range(5):
-            await FallingEdge(dut.clk)
+            await RisingEdge(dut.clk)
+            await ReadOnly()
             self.check_quiet()
+        await Timer(drive_delay(self.drive_rng), unit="ps")
         dut.rst_n.value = 1
         await ReadOnly()
         assert int(dut.prs_cor_tc_ready.value) == 0, "command ready in the first cycle after reset"
@@ -158,7 +173,7 @@ class Bench:
         self.pending = {}
 
     def step(self):
-        """Sample at a falling edge and choose the inputs of the next cycle."""
+        """Sample at a drive point and choose the inputs of the next cycle."""
         dut = self.dut
         rng = self.rng
 
@@ -255,10 +270,15 @@ class Bench:
         return (not self.expected and not self.tables and not self.sending and not self.commands
                 and not self.source and self.array_left is None and not self.table_done)
 
-    # Inputs chosen in one step are driven at the next falling edge, half a
-    # cycle ahead of the rising edge that samples them.
+    # Inputs chosen in one step are driven at the next drive point, ahead of
+    # the rising edge that samples them. The step reads every output before
+    # its writes take effect.
+    async def drive_point(self):
+        await RisingEdge(self.dut.clk)
+        await Timer(drive_delay(self.drive_rng), unit="ps")
+
     async def cycle_once(self):
-        await FallingEdge(self.dut.clk)
+        await self.drive_point()
         self.apply()
         self.step()
 
@@ -276,13 +296,13 @@ class Bench:
 
     async def flush(self):
         dut = self.dut
-        await FallingEdge(dut.clk)
+        await self.drive_point()
         self.apply()
         dut.prs_seq_flush.value = 1
         for name in ("prs_seq_tc_cor_valid", "prs_dec_of_valid", "prs_dec_rs_valid",
                      "prs_tbl_qs_valid", "prs_lut_cv_ready"):
             getattr(dut, name).value = 0
-        await FallingEdge(dut.clk)
+        await self.drive_point()
         dut.prs_seq_flush.value = 0
         self.reset_streams()
         assert int(dut.prs_cor_cv_valid.value) == 0, "entry after the flush"
@@ -293,8 +313,9 @@ class Bench:
 
 
 async def start(dut, seed, **kwargs):
-    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
     bench = Bench(dut, seed, **kwargs)
+    dut._log.info("drive points from seed %d, stimulus from seed %d", cocotb.RANDOM_SEED, seed)
     await bench.reset()
     return bench
 

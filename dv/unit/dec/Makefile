@@ -26,6 +26,8 @@ BUILD_ARGS += $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(shell nproc))
 export BUILD_R
 export LANES
 export SEED
+# The bench draws its drive points from cocotb's seed, which SEED sets
+export COCOTB_RANDOM_SEED := $(SEED)
 
 # Both builds run by default. Build D leaves its results in the build folder,
 # and build R writes results.xml here, or with LANES below 96 in the build

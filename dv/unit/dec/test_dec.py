@@ -6,7 +6,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, ClockCycles
+from cocotb.triggers import ClockCycles, Event, ReadOnly, RisingEdge, Timer
 
 import dec_model as dm
 
@@ -15,14 +15,26 @@ SEED = int(os.environ.get("SEED", "1"))
 LANES = int(os.environ.get("LANES", "96"))
 SUBS = 96 // LANES  # sub-beats a weight beat takes
 META_DEPTH = 2 if SUBS == 1 else 1
+CLOCK_PS = 2000
+
+
+# DRIVE POINT
+# Inputs change at a random time after each rising edge, in the high phase or
+# the low phase, as flop outputs and the logic after them would. The clock gate
+# model is a latch, so a change on an edge would hide a race that silicon has.
+def drive_delay(rng):
+    """Picoseconds from the rising edge to the drive point, never on an edge."""
+    delay = rng.randrange(1, CLOCK_PS - 1)
+    return delay + 1 if delay >= CLOCK_PS // 2 else delay
 
 
 class Harness:
     """Drives tile commands and beats, sinks every output stream, records statuses."""
 
-    def __init__(self, dut, rng, tc_rate=0.9, wf_rate=0.9, ready_rate=0.8):
+    def __init__(self, dut, rng, drive_rng, tc_rate=0.9, wf_rate=0.9, ready_rate=0.8):
         self.dut = dut
         self.rng = rng
+        self.drive_rng = drive_rng
         self.tc_rate = tc_rate
         self.wf_rate = wf_rate
         self.ready_rate = {"lr": ready_rate, "sc": ready_rate, "of": ready_rate, "rs": ready_rate}
@@ -38,6 +50,8 @@ class Harness:
         self.wf_taken = 0
         self.cycle = 0
         self.halt_drivers = False
+        self.flush_cycles = 0      # cycles left with the flush driven high
+        self.flushed = Event()
 
     async def reset(self):
         dut = self.dut
@@ -56,10 +70,20 @@ class Harness:
         dut.prs_cor_rs_ready.value = 0
         dut.prs_seq_job_info.value = 0
         await ClockCycles(dut.clk, 4)
+        await ReadOnly()
         assert int(dut.prs_dec_wf_ready.value) == 0
         assert int(dut.prs_dec_tc_ready.value) == 0
-        await FallingEdge(dut.clk)
+        await self.later_in_cycle()
         dut.rst_n.value = 1
+
+    async def later_in_cycle(self):
+        """Move from the rising edge just passed to a random drive point of the same cycle."""
+        await Timer(drive_delay(self.drive_rng), unit="ps")
+
+    async def sample_point(self):
+        """The next rising edge, once it has settled and before any input changes."""
+        await RisingEdge(self.dut.clk)
+        await ReadOnly()
 
     def add_job(self, job):
         self.pending.append(job)
@@ -85,7 +109,8 @@ class Harness:
         self.tc_cur = None
         self.wf_cur = None
         while True:
-            await FallingEdge(dut.clk)
+            await RisingEdge(dut.clk)
+            await self.later_in_cycle()
             self.cycle += 1
             if os.environ.get("DEC_TRACE"):
                 dut._log.info("c%d tcv%d tcr%d wfv%d wfr%d slot%d cur%d curv%d last%d st%d",
@@ -106,6 +131,14 @@ class Harness:
                     if rec[1] != 0 or job.st_seen == len(job.tiles):
                         self.running[rec[0]] = None
             self._start_jobs()
+
+            # flush pulse
+            if self.flush_cycles:
+                self.flush_cycles -= 1
+                dut.prs_seq_flush.value = 1
+            else:
+                dut.prs_seq_flush.value = 0
+                self.flushed.set()
 
             tc_cur = self.tc_cur
             wf_cur = self.wf_cur
@@ -165,11 +198,11 @@ class Harness:
 
     async def wait_idle(self, limit=100_000, clean=True):
         start = self.cycle
-        await FallingEdge(self.dut.clk)
+        await self.sample_point()
         quiet = 0
         dut = self.dut
         while quiet < 100:
-            await FallingEdge(dut.clk)
+            await self.sample_point()
             assert self.cycle - start < limit, \
                 (f"decoder hung: {len(self.got['lr'])} lane rows, {self.wf_taken} beats taken, "
                  f"{len(self.wf_q)} beats queued")
@@ -188,12 +221,13 @@ class Harness:
         self.pending.clear()
         self.running = [None, None]
         self.tc_cur = None
+        # The flush is driven by the drivers' own loop, at the same point of
+        # the cycle as the beat it withdraws.
         await ClockCycles(self.dut.clk, 2)
         self.wf_cur = None
-        await FallingEdge(self.dut.clk)
-        self.dut.prs_seq_flush.value = 1
-        await FallingEdge(self.dut.clk)
-        self.dut.prs_seq_flush.value = 0
+        self.flushed.clear()
+        self.flush_cycles = 1
+        await self.flushed.wait()
         self.halt_drivers = False
 
     def clear_results(self):
@@ -227,9 +261,12 @@ def compare(h, jobs, label):
 
 
 async def start(dut, **kw):
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
     rng = random.Random(SEED)
-    h = Harness(dut, rng, **kw)
+    # A separate generator keeps the stimulus of a seed the same at any drive point
+    drive_seed = cocotb.RANDOM_SEED
+    dut._log.info("drive points from seed %d, stimulus from SEED=%d", drive_seed, SEED)
+    h = Harness(dut, rng, random.Random(drive_seed), **kw)
     await h.reset()
     cocotb.start_soon(h.run())
     return h, rng
@@ -400,7 +437,7 @@ async def run_errored(h, job, label):
     h.add_job(job)
     start = h.cycle
     while not h.st or h.st[-1][1] == 0:
-        await FallingEdge(h.dut.clk)
+        await RisingEdge(h.dut.clk)
         assert h.cycle - start < 100_000, f"{label}: no error status"
     await h.wait_idle(clean=False)
     compare(h, [job], label)
@@ -497,14 +534,16 @@ async def reset_midstream(dut):
         h.running = [None, None]
         h.tc_cur = None
         h.wf_cur = None
-        await FallingEdge(dut.clk)
+        await RisingEdge(dut.clk)
+        await h.later_in_cycle()
         dut.rst_n.value = 0
         for _ in range(3):
-            await FallingEdge(dut.clk)
+            await h.sample_point()
             for name in ("prs_dec_wf_ready", "prs_dec_tc_ready", "prs_dec_lr_valid",
                          "prs_dec_sc_valid", "prs_dec_of_valid", "prs_dec_rs_valid",
                          "prs_dec_st_valid"):
                 assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
+        await h.later_in_cycle()
         dut.rst_n.value = 1
         h.halt_drivers = False
         await recover(h, rng, f"reset trial {trial}")

@@ -6,7 +6,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from tbl_model import JI_W, Job
 
@@ -15,6 +15,17 @@ BUILD_R = int(os.environ.get("BUILD_R", "0"))
 QUARTERS = 96 // LANES
 SPAD_BYTES = 65536
 READ_LATENCY = 2
+CLOCK_PS = 2000
+
+
+# DRIVE POINT
+# Inputs change at a random time after each rising edge, in the high phase or
+# the low phase, as flop outputs and the logic after them would. The clock gate
+# model is a latch, so a change on an edge would hide a race that silicon has.
+def drive_delay(rng):
+    """Picoseconds from the rising edge to the drive point, never on an edge."""
+    delay = rng.randrange(1, CLOCK_PS - 1)
+    return delay + 1 if delay >= CLOCK_PS // 2 else delay
 
 
 def random_q(rng, k, zero_rate=0.1):
@@ -42,6 +53,8 @@ class Bench:
                  base=None):
         self.dut = dut
         self.rng = random.Random(seed)
+        # A separate generator keeps the stimulus of a seed the same at any drive point
+        self.drive_rng = random.Random(f"{cocotb.RANDOM_SEED} {seed}")
         self.tc_rate = tc_rate
         self.token_delay = token_delay
         self.release_delay = release_delay
@@ -61,6 +74,7 @@ class Bench:
         self.started = deque()  # started jobs, oldest first
         self.commands = deque()  # (job, tile) not yet accepted
         self.tc_valid = False
+        self.tc_ready = False
         self.passes = deque()  # (job, tile, token, quarter) of accepted commands
         self.slices = deque()  # (job, tile, token) awaiting their last chunk
         self.chunks_seen = set()
@@ -95,13 +109,20 @@ class Bench:
         return bool(self.queue or self.started or self.commands or self.passes or self.held)
 
     # ONE CYCLE
-    # Outputs are sampled and inputs driven at the falling edge.
-    def step(self):
+    # Outputs are sampled once the rising edge has settled, and inputs are
+    # driven later in the cycle.
+    async def drive_point(self):
+        await Timer(drive_delay(self.drive_rng), unit="ps")
+
+    def sample(self):
         self.cycle += 1
         self.check_reads()
         self.check_table_writes()
         self.check_free()
         self.check_slices()
+        self.tc_ready = bool(int(self.dut.prs_tbl_tc_ready.value))
+
+    def drive(self):
         if self.flush_at == self.cycle:
             self.flush()
             return
@@ -296,7 +317,7 @@ class Bench:
             dut.prs_seq_tc_tbl.value = self.rng.getrandbits(102)
 
         # accepted at the coming edge
-        if self.tc_valid and int(dut.prs_tbl_tc_ready.value):
+        if self.tc_valid and self.tc_ready:
             job, tile = self.commands.popleft()
             for token in range(job.batch):
                 for quarter in range(QUARTERS):
@@ -329,6 +350,7 @@ class Bench:
 
 async def start(dut, seed, **kwargs):
     bench = Bench(dut, seed, **kwargs)
+    dut._log.info("drive points from random seed %d and test seed %d", cocotb.RANDOM_SEED, seed)
     bench.reset_inputs()
 
     # The flops start at random values, so the reset needs a falling edge
@@ -339,7 +361,7 @@ async def start(dut, seed, **kwargs):
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     for _ in range(5):
         await RisingEdge(dut.clk)
-    await FallingEdge(dut.clk)
+    await bench.drive_point()
     dut.rst_n.value = 1
     return bench
 
@@ -349,10 +371,13 @@ async def run(bench, jobs, max_cycles):
         job.name = index
         bench.add(job)
     while bench.busy():
-        await FallingEdge(bench.dut.clk)
-        bench.step()
+        await RisingEdge(bench.dut.clk)
+        await ReadOnly()
+        bench.sample()
         if bench.errors:
             break
+        await bench.drive_point()
+        bench.drive()
         if bench.cycle > max_cycles:
             bench.fail(f"watchdog: {len(bench.passes)} passes and {len(bench.commands)} commands left")
             break

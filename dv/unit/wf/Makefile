@@ -22,5 +22,7 @@ EXTRA_ARGS      += --output-split 5000 --output-split-cfuncs 2000
 BUILD_ARGS += $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(shell nproc))
 PLUSARGS        += +verilator+rand+reset+2 +verilator+seed+$(SEED)
 export RANDOM_SEED := $(SEED)
+# The bench draws its drive points from cocotb's seed, which SEED sets
+export COCOTB_RANDOM_SEED := $(SEED)
 
 include $(shell cocotb-config --makefiles)/Makefile.sim

@@ -4,7 +4,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, Timer
+from cocotb.triggers import ClockCycles, Event, ReadOnly, RisingEdge, Timer
 
 BEAT_BYTES = 64
 BURST_BEATS = 16
@@ -19,6 +19,23 @@ EXOKAY = 1
 SLVERR = 2
 DECERR = 3
 SEED = int(os.environ.get("RANDOM_SEED", "1"))
+CLOCK_PS = 2000
+
+
+# DRIVE POINT
+# Inputs change at a random time after each rising edge, in the high phase or
+# the low phase, as flop outputs and the logic after them would. The clock gate
+# model is a latch, so a change on an edge would hide a race that silicon has.
+def drive_delay(rng):
+    """Picoseconds from the rising edge to the drive point, never on an edge."""
+    delay = rng.randrange(1, CLOCK_PS - 1)
+    return delay + 1 if delay >= CLOCK_PS // 2 else delay
+
+
+async def sample_point(dut):
+    """The next rising edge, once it has settled and before any input changes."""
+    await RisingEdge(dut.clk)
+    await ReadOnly()
 
 
 def beat_data(addr):
@@ -43,6 +60,9 @@ class Env:
                  drain_stall=0.0, order="interleave", spread=0):
         self.dut = dut
         self.rng = random.Random(seed)
+        # A separate generator keeps the stimulus of a seed the same at any drive point
+        self.drive_rng = random.Random(cocotb.RANDOM_SEED)
+        self.driven = Event()
         self.latency = latency
         self.spread = spread
         self.withhold = withhold
@@ -116,26 +136,37 @@ class Env:
         d.prs_seq_job_info.value = self.job_info
 
     async def reset(self, cycles=4):
-        # Called at a falling edge. The inputs go idle at once, so a beat driven
-        # in the last cycle is not offered twice.
+        # Called at a drive point. The inputs go idle at once, so a beat driven
+        # in the last cycle is not offered twice. The reset ends at the drive
+        # point of the last cycle, after the drivers, so the first step comes a
+        # cycle later.
         self.in_reset = True
         self.dut.rst_n.value = 0
         self.drive_idle_inputs()
         self.clear_traffic()
         for _ in range(cycles):
-            await FallingEdge(self.dut.clk)
+            await sample_point(self.dut)
             for name in ("m_axi_w_arvalid", "m_axi_w_rready", "prs_wf_valid", "prs_wf_cmd_ready"):
                 if str(getattr(self.dut, name).value) != "0":
                     self.error(f"{name} not low in reset")
+        await self.drive_point()
         self.dut.rst_n.value = 1
         self.in_reset = False
 
+    # Outputs are read at the drive point, before any input of the cycle changes.
     async def run(self):
         while True:
-            await FallingEdge(self.dut.clk)
+            await RisingEdge(self.dut.clk)
+            await Timer(drive_delay(self.drive_rng), unit="ps")
             if not self.in_reset:
                 self.step()
             self.cycle += 1
+            self.driven.set()
+
+    async def drive_point(self):
+        """The drive point of the next cycle, just after the drivers of this bench."""
+        self.driven.clear()
+        await self.driven.wait()
 
     # ONE CYCLE
     def step(self):
@@ -283,7 +314,7 @@ async def count_bank_events(dut, counts):
     """Counts bank conflicts won by the drain and by a pressing skid."""
     rob = dut.u_rob
     while True:
-        await FallingEdge(dut.clk)
+        await sample_point(dut)
         if str(dut.rst_n.value) != "1":
             continue
         block = int(rob.prs_wf_bank_block.value)
@@ -296,27 +327,28 @@ async def count_bank_events(dut, counts):
 
 async def start(dut, **kwargs):
     env = Env(dut, kwargs.pop("seed", SEED), **kwargs)
+    dut._log.info("drive points from seed %d, traffic from RANDOM_SEED=%d", cocotb.RANDOM_SEED, SEED)
     # A falling reset edge before the first clock edge, because the flops start
     # from random values and only an edge resets them.
     dut.rst_n.value = 1
     env.drive_idle_inputs()
     await Timer(100, unit="ps")
     dut.rst_n.value = 0
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start(start_high=False))
-    await FallingEdge(dut.clk)
-    await env.reset()
+    cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start(start_high=False))
     cocotb.start_soon(env.run())
+    await env.reset()
     return env
 
 
 async def finish(env, limit=200000):
     for _ in range(limit):
-        await FallingEdge(env.dut.clk)
+        await env.drive_point()
         if env.done() or len(env.errors) >= 20:
             break
     else:
         env.error("time-out waiting for the beat stream")
     await ClockCycles(env.dut.clk, 8)
+    await ReadOnly()
     if not int(env.dut.prs_wf_idle.value):
         env.error("not idle after the last beat")
     assert not env.errors, "\n".join(env.errors)
@@ -332,7 +364,7 @@ async def run_jobs(env, jobs):
     for index, (addr, length) in enumerate(jobs):
         slot = index % 2
         while env.slot_busy(slot):
-            await FallingEdge(env.dut.clk)
+            await env.drive_point()
         env.push_job(slot, addr, length)
 
 
@@ -415,7 +447,7 @@ async def test_slverr_with_fifteen_in_flight(dut):
     env.push_job(0, base, 20 * BOUNDARY)
     peak = 0
     while not env.done():
-        await FallingEdge(dut.clk)
+        await env.drive_point()
         peak = max(peak, env.outstanding)
     assert peak == FLIGHT, f"peak outstanding {peak}"
     await finish(env)
@@ -428,7 +460,7 @@ async def test_reset_with_bursts_outstanding(dut):
     env.push_job(0, 0x100000, 40 * BOUNDARY)
     env.push_job(1, 0x200000, 10 * BOUNDARY)
     for _ in range(150):
-        await FallingEdge(dut.clk)
+        await env.drive_point()
     assert env.outstanding > 0, "no burst outstanding at reset"
     await env.reset(cycles=3)
     # A command is offered in the first cycle after reset.
@@ -443,25 +475,27 @@ async def test_flush_with_bursts_outstanding(dut):
     env = await start(dut, latency=90, order="interleave", withhold=0.2, drain_stall=0.5)
     env.push_job(0, 0x300000, 30 * BOUNDARY)
     for _ in range(120):
-        await FallingEdge(dut.clk)
+        await env.drive_point()
     assert env.outstanding > 0, "no burst outstanding at the flush request"
     # The decoder stops taking beats after an error, so beats are left in the
     # reorder buffer when the flush clears it.
     env.flush_req = 1
     env.drain_stall = 1.0
     waited = 0
+    await sample_point(dut)
     while not int(dut.prs_wf_idle.value):
-        await FallingEdge(dut.clk)
+        await sample_point(dut)
         waited += 1
         assert waited < 5000, "idle never rose"
     assert env.outstanding == 0, "idle before every burst returned"
     env.flush_pulse = True
-    await FallingEdge(dut.clk)
+    await env.drive_point()
     env.flush_req = 0
     env.drain_stall = 0.5
-    await FallingEdge(dut.clk)
+    await sample_point(dut)
     if int(dut.prs_wf_valid.value):
         env.error("beat stream valid after the flush")
+    await env.drive_point()
     jobs = [random_job(rng, 60) for _ in range(3)]
     await run_jobs(env, jobs)
     await finish(env)
@@ -510,7 +544,7 @@ async def test_port_occupancy_interleaved(dut):
 async def watch_slots(dut, peak):
     rob = dut.u_rob
     while True:
-        await FallingEdge(dut.clk)
+        await sample_point(dut)
         if str(dut.rst_n.value) == "1":
             peak[0] = max(peak[0], bin(int(rob.prs_wf_slot_busy.value)).count("1"))
 
