@@ -138,17 +138,17 @@ def run(row, work_root, timeout, top_gate, top_build_jobs):
     flags = [flag for flag in env.get("MAKEFLAGS", "").split()
              if not flag.startswith(("-O", "--output-sync", "--sync-mutex"))]
     env["MAKEFLAGS"] = " ".join(flags)
+    # Sources are named relative to the testbench, so the generated C++ of
+    # every copy is the same outside the planted line and ccache reuses the
+    # objects of the other copies. The cache is named here so that a run
+    # outside make uses it too.
+    if shutil.which("ccache"):
+        env.update(OBJCACHE="ccache", CCACHE_SLOPPINESS=CCACHE_SLOPPINESS)
     if test_dir == "dv/tb":
         command.append(f"JOBS={top_build_jobs}")
         if test_filter:
             command.append(f"TESTS={test_filter}")
-
-        # Sources are named relative to dv/tb, so the generated C++ of every
-        # copy is the same outside the planted line and ccache reuses the
-        # objects of the other copies.
         command.append("SOURCE_ROOT=../..")
-        if shutil.which("ccache"):
-            env.update(OBJCACHE="ccache", CCACHE_SLOPPINESS=CCACHE_SLOPPINESS)
     elif test_filter:
         command.append(f"COCOTB_TEST_FILTER={test_filter}")
     gate = top_gate if test_dir == "dv/tb" else None

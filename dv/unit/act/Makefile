@@ -22,6 +22,9 @@ COMPILE_ARGS += -I$(SOURCES)/rtl/include --assert --x-assign unique --x-initial 
 COMPILE_ARGS += -Wno-lint -Wno-style -GBUILD_R=1 -GLANES=$(LANES)
 COMPILE_ARGS += --output-split 5000 --output-split-cfuncs 2000
 BUILD_ARGS += $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(shell nproc))
+# Unit runs are short, so their C++ is compiled with light optimization
+SIM_OPT ?= -O1
+BUILD_ARGS += OPT_FAST=$(SIM_OPT) OPT_GLOBAL=$(SIM_OPT)
 COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+7
 
 include $(shell cocotb-config --makefiles)/Makefile.sim

@@ -27,6 +27,9 @@ EXTRA_ARGS += +incdir+$(RTL_ROOT)/rtl/include --assert --x-assign unique --x-ini
 EXTRA_ARGS += --output-split 5000 --output-split-cfuncs 2000
 PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
 BUILD_ARGS += $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(shell nproc))
+# Unit runs are short, so their C++ is compiled with light optimization
+SIM_OPT ?= -O1
+BUILD_ARGS += OPT_FAST=$(SIM_OPT) OPT_GLOBAL=$(SIM_OPT)
 
 # The model check and both builds run by default at the width LANES names,
 # each build with its own results file, and the first failure stops the run.

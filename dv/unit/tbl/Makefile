@@ -49,6 +49,9 @@ EXTRA_ARGS += --assert --x-assign unique --x-initial unique
 EXTRA_ARGS += -Wno-lint -Wno-style
 EXTRA_ARGS += --output-split 5000 --output-split-cfuncs 2000
 BUILD_ARGS += $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(shell nproc))
+# Unit runs are short, so their C++ is compiled with light optimization
+SIM_OPT ?= -O1
+BUILD_ARGS += OPT_FAST=$(SIM_OPT) OPT_GLOBAL=$(SIM_OPT)
 COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
 export COCOTB_RANDOM_SEED := $(SEED)
 export LANES BUILD_R

@@ -20,6 +20,9 @@ EXTRA_ARGS      += +incdir+$(SOURCES)/rtl/include --assert --x-assign unique --x
                    -Wno-lint -Wno-style
 EXTRA_ARGS      += --output-split 5000 --output-split-cfuncs 2000
 BUILD_ARGS += $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(shell nproc))
+# Unit runs are short, so their C++ is compiled with light optimization
+SIM_OPT ?= -O1
+BUILD_ARGS += OPT_FAST=$(SIM_OPT) OPT_GLOBAL=$(SIM_OPT)
 PLUSARGS        += +verilator+rand+reset+2 +verilator+seed+$(SEED)
 export RANDOM_SEED := $(SEED)
 # The bench draws its drive points from cocotb's seed, which SEED sets
