@@ -236,23 +236,23 @@ rows, which were measured before its hand-written gated registers became
      - same as 24 lanes
      - same as build D
    * - ``prs_dec``
-     - 22,790, +176.5 ps
+     - 23,093, +160.2 ps
      - 79,161, +88.5 ps
-     - 84,404, +47.1 ps
+     - 85,328, +47.1 ps
    * - ``prs_act``
-     - 49,568, +113.7 ps
+     - 49,475, +148.3 ps
      - 86,503, +230.2 ps
      - same as build D
    * - ``prs_lut``
-     - 52,827, +499.7 ps
+     - 50,985, +499.7 ps (55,149, +461.1 ps in build R)
      - 154,688, +568.9 ps
-     - not run
+     - 155,614, +362.4 ps
    * - ``prs_dq``
-     - 40,217, +307.7 ps
+     - 40,457, +307.7 ps
      - not run
      - 104,530, +309.6 ps
    * - ``prs_cor``
-     - 54,418, +315.3 ps (build R)
+     - 53,632, +258.1 ps (build R)
      - not built in build D
      - 54,418, +315.3 ps
 
@@ -270,9 +270,30 @@ side-by-side rows of a packed per-group bundle (about 6,700 flops). The
 correction unit's slice store moved to gated registers with one-hot reads,
 which took it from 83,546 cells to 54,418 at both widths.
 
-At 24 lanes in build R the decoder gives 23,792 cells at +7.0 ps, from the
-gearbox's tile shape pointer into its group count, and dequantize 39,847
-cells at +307.7 ps. Before this tree the decoder's 96-lane build R run
+At 24 lanes in build R the decoder gives 23,495 cells at +154.1 ps, from its
+sub-beat end flag through the gearbox's room test into its scale counter
+(37 cells). Before the gearbox registered the groups of its head sub-row the
+same run gave 23,515 cells at +46.4 ps, from the gearbox's tile row state
+into the same counter. The decoder's 24-lane build D and 96-lane build R runs
+end their worst paths in the error location register, from the unit input
+``prs_seq_job_info``, and their worst paths between flops keep +283.9 ps and
++145.0 ps. The 96-lane build D decoder figure predates the registered room
+test. At 24 lanes dequantize gives 39,847 cells at +307.7 ps in build R.
+
+The array's build R cells went into the correction entry queue, a flop FIFO
+of eight 120-bit entries (5,371 cells), and the accumulate stage with its
+40-bit words and sixteen row adders. The array now keeps its build R sums in
+35 bits (26 integer, 9 fraction), which hold the written row bound, and
+extends them to 40 bits only at ``prs_lut_sp_value``. The queue is a
+``prs_gated_fifo`` of 105-bit entries (1,580 cells) and the accumulate stage
+adds with three adders. At 24 lanes in build R the array went from 63,366
+to 55,149 cells in its own run, with the tables unchanged at 29,951. The
+worst build R path of the array, from ``prs_seq_flush`` into the queue's
+claim count, keeps +461.1 ps at 24 lanes and +362.4 ps at 96 lanes.
+
+The activation unit's, dequantize's and the correction unit's figures above
+are with ``prs_ram_sp_keep`` in their readers. The correction unit's worst
+path now runs from its offset store's read select to ``prs_cor_of_ready``. Before this tree the decoder's 96-lane build R run
 failed by 239.6 ps from ``prs_lut_lr_ready`` through the queue room into its
 counters, and the activation unit's 96-lane run by 42.7 ps from the
 scratchpad read address into its fetch's reservation count. The array's
@@ -333,21 +354,28 @@ hold repair ran out of buffers.
      - Setup WC, BC
      - Hold WC, BC
      - Router DRC
-   * - hold margin 0
+   * - hold uncertainty 10 ps, hold margin 20 ps
+     - 5,989, 885 um2
+     - +395.8 ps, +718.1 ps
+     - +39.1 ps, +13.3 ps
+     - 0
+   * - uncertainty 50 ps, hold margin 0
      - 7,167, 971 um2
      - +394.7 ps, +717.5 ps
      - +21.5 ps, -6.3 ps (70 endpoints)
      - 0
-   * - hold margin 20 ps
+   * - uncertainty 50 ps, hold margin 20 ps
      - stopped in clock tree synthesis
      - 
      - 1,162 endpoints short after 1,212 buffers, the flow's limit
      - 
 
-The hold misses are output ports fed straight from a flop, which must hold
-for the 2 % minimum output delay and the 50 ps clock uncertainty. Runs of
-the sequencer, the decoder and the activation unit were started and stopped
-before they finished (the first two after about two hours in detailed
-routing, on a machine shared with the test suites). The weight fetch, the
-array, dequantize and the correction unit have not been laid out.
-
+The first run passes. In the two before it the hold misses were output
+ports fed straight from a flop, which had to hold for the 2 % minimum output
+delay and a 50 ps clock uncertainty. Hold is now checked with 10 ps of
+uncertainty, because the routed clock tree's skew is already in the
+propagated arrival times, while setup keeps 50 ps. Clock tree synthesis then
+inserted 312 hold buffers for the table builder, 1,271 for the decoder and
+1,610 for the sequencer. The sequencer, decoder and weight fetch runs were
+unfinished when this tree was committed, and the activation unit, the array,
+dequantize and the correction unit were not laid out on it.

@@ -84,7 +84,7 @@ make coverage
 | `make test` | model self-tests, unit testbenches, top-level suites, the planted test bugs of the unit testbenches, and the proofs of `make formal` |
 | `make test RTL_COVERAGE=1` | the same with coverage counters in every simulator, each run writing its data |
 | `make coverage` | reads that data and fails under 90 % of lines or branches of the RTL in build D or build R at 96 lanes, or on a cover point of the test plan that is not hit and not listed (`doc/verification.rst`) |
-| `make formal` | SymbiYosys proofs of beat order through the weight fetch (unbounded), the decoder and gearbox, and the tile buffer (bounded) |
+| `make formal` | SymbiYosys proofs of beat order through the weight fetch and the tile buffer (unbounded), and the decoder and gearbox (bounded) |
 | `make test-top-l24-full` | every top-level test at `LANES` = 24 in both builds, outside CI |
 | `make test-top-full` | every top-level test on every model, outside CI |
 | `make synth` | full-size synthesis and static timing on ASAP7 (`doc/synthesis.rst`) |
@@ -170,7 +170,7 @@ target figures are the requirement's.
 | Idle array cycles at a packing change, every ordered pair | at most 64 | 20 | `make test` (`test_target_packing_change`) |
 | Full-size synthesis, LANES = 96, build D, ASAP7 WC, 575 MHz | no negative setup slack | +134.7 ps, 453,733 instances, 29 SRAM macros | `make synth` |
 | Synthesis of the layout configuration, LANES = 24, build D | no negative setup slack | +58.9 ps, 211,710 instances, 29 SRAM macros | `make synth LANES=24` |
-| Largest unit of the 24-lane engine | at most about 60,000 cells, to be laid out alone | 52,929 (array), 54,418 (correction unit, build R, unit run) | `make synth LANES=24`, `make synth UNIT=cor BUILD_R=1 LANES=24` |
+| Largest unit of the 24-lane engine | at most about 60,000 cells, to be laid out alone | 55,149 (array, build R), 53,632 (correction unit, build R), 50,985 (array, build D), unit runs | `make synth UNIT=lut LANES=24 BUILD_R=1`, `make synth UNIT=cor LANES=24 BUILD_R=1`, `make synth UNIT=lut LANES=24` |
 | Gate-level job and reset from X, 24-lane netlist | pass | both pass (job 179 s, reset 47 s, 211,710-instance netlist) | `make gate` |
 | Layout, every unit at LANES = 24 | every net routed, no DRC, no negative setup or hold slack at WC and BC | not met, see Physical design | `make pnr` |
 
@@ -209,20 +209,23 @@ neighbouring units launch and capture on the same tree.
 
 | Unit | Run | Instances | Area | Setup WC, BC | Hold WC, BC | Router DRC | Result |
 |---|---|---|---|---|---|---|---|
-| `prs_tbl` | hold margin 0 | 7,167 | 971 um2 | +394.7 ps, +717.5 ps | +21.5 ps, -6.3 ps | 0 | fails hold at BC by 6.3 ps on 70 endpoints, output ports fed straight from flops |
-| `prs_tbl` | hold margin 20 ps | | | | | | stopped in clock tree synthesis: hold repair reached the flow's limit of 1,212 buffers with 1,162 endpoints short, most of them output ports fed straight from flops |
-| `prs_seq`, `prs_dec` | hold margin 0 | | | | | | stopped in detailed routing after about two hours, no result |
-| `prs_act` | hold margin 0 | | | | | | stopped in clock tree synthesis, no result |
-| `prs_wf`, `prs_lut`, `prs_dq`, `prs_cor` | | | | | | | not run |
+| `prs_tbl` | 10 ps hold uncertainty, 20 ps hold margin | 5,989 | 885 um2 | +395.8 ps, +718.1 ps | +39.1 ps, +13.3 ps | 0 | pass |
+| `prs_tbl` | 50 ps uncertainty, no hold margin | 7,167 | 971 um2 | +394.7 ps, +717.5 ps | +21.5 ps, -6.3 ps | 0 | failed hold at BC on 70 output ports fed straight from flops |
+| `prs_tbl` | 50 ps uncertainty, 20 ps hold margin | | | | | | stopped in clock tree synthesis at the flow's limit of 1,212 hold buffers |
+| `prs_seq`, `prs_dec`, `prs_wf` | 10 ps hold uncertainty, 20 ps hold margin | | | | | | unfinished (in routing or placement) when this tree was committed |
+| `prs_act`, `prs_lut`, `prs_dq`, `prs_cor` | | | | | | | not run on this tree |
 
 Every figure is from `make pnr UNIT=<unit>`, whose script `syn/pnr.sh` reads
 the flow's route metrics and times the routed netlist with `syn/sta.tcl` at
-both corners. The runs above shared an eight-core machine with the test
-suites and synthesis runs (load average about 16), and took 1.8 hours for
-the 7,167 instances of the table builder, several times the rate the flow
-reaches alone. The first table builder run showed that routed wires moved
-short output paths by a few picoseconds past the hold repair, so the repair
-now keeps a margin of 20 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`).
+both corners. Setup keeps a clock uncertainty of 50 ps. Hold is checked with
+10 ps, because the routed clock tree's skew is already in the propagated
+arrival times, and hold repair keeps a 20 ps margin (`HOLD_SLACK_MARGIN` in
+`syn/config.mk`) against the shift of short paths by routed wires. With 50 ps
+for hold as well, every output fed straight from a flop needed about 105 ps
+of delay, and repair ran out of buffers on the wider units. The runs shared
+an eight-core machine with the test suites and synthesis runs (load average
+12 to 22): the table builder took 2.2 hours, and the sequencer, decoder and
+weight fetch runs were started in the same session.
 
 ## Known issues
 
@@ -233,35 +236,44 @@ now keeps a margin of 20 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`).
   between, so every engine stays below 90 %. The engine leaves the port idle
   on no cycle after the first beat.
 - `test_group_k_32768_array_idle` fails at both widths (listed). It asks a
-  per-group job at K = 32,768 to keep the array use and weight port busy of
-  the per-tensor job of the same shape within one percentage point. The
-  per-group stream carries one scale beat per 128-element group (23,894 beats
-  against 21,847), so the job is longer and both figures cannot hold at
-  once: array use 83.9 % against 90.7 % and port busy 91.8 % against 90.7 %
-  at 96 lanes, and 89.5 % against 93.2 % and 24.5 % against 23.3 % at 24
-  lanes. Dequantize no longer holds the array (no cycle waits for a credit).
+  per-group job at K = 32,768 (three-of-four, N = 256, batch 1) to keep the
+  array use and weight port busy of the per-tensor job of the same shape
+  within one percentage point. Both jobs make the same 2,097,152 lookups,
+  but the per-group stream holds 23,894 beats against 21,847, because every
+  full tile carries 24 scale beats beside its 256 weight beats. Array use
+  over port busy is therefore fixed by the beat counts, and the two limits
+  cannot both hold. At 96 lanes the job runs at the port's bound: array use
+  83.9 % against 90.7 % and port busy 91.8 % against 90.7 % (26,035 cycles
+  against 24,083), and port busy within one point would need at least 26,051
+  cycles, which caps array use at 83.9 %. At 24 lanes array use is 89.5 %
+  against 93.2 % and port busy 24.5 % against 23.3 % (97,592 cycles against
+  93,722), where array use within one point needs at most 94,743 cycles and
+  port busy within one point at least 98,289. Two reworks of dequantize
+  (interleaved rows in the FP32 chain, then a 256-deep bundle queue with
+  credits returned on room) removed every array cycle that waited on it.
   Per-group jobs with small N at batch 1 were not measured, where a newer
   tile's read can wait up to about 36 cycles for the older tile's pair write.
 - `test_error_abort_full_buffers` fails at 96 lanes (listed): the 96-lane
   quantizer keeps pace with the data port, so its beat buffer never fills and
   the test's precondition is not reached.
-- The layout is not signed off (`make pnr`). The table builder routed with no
-  DRC violation and positive setup slack but misses hold at BC by 6.3 ps,
-  and its second run, with a 20 ps hold margin, ran out of hold buffers in
-  clock tree synthesis. Every output of a unit must hold for the 2 %
-  minimum output delay plus the 50 ps clock uncertainty, about 105 ps with
-  the margin, which costs buffers on the hundreds of output flops of a
-  wide unit. The sequencer, decoder and activation unit runs were stopped
-  before they finished (the first two after about two hours in detailed
-  routing on a loaded machine). The weight fetch, array, dequantize and
-  correction unit have not been laid out.
+- The layout is not signed off (`make pnr`). The table builder passes
+  (hold +13.3 ps at BC, 0 DRC). The sequencer, decoder and weight fetch runs
+  had not finished when this tree was committed, and the activation unit,
+  array, dequantize and correction unit have not been laid out on it. The
+  macro inputs of the activation unit need about 50 ps of hold (the
+  fakeram7 model's hold time), which took over 11,000 hold buffers with the
+  earlier 50 ps uncertainty.
 - The gate-level tests run without delays (Icarus ignores the cells' timing),
   on one job shape, and the reset test drives idle peers. They are outside CI.
-- The decoder, gearbox and tile buffer proofs are bounded (depths 6 to 26)
-  and do not reach a third tile of the gearbox or a replay in the four-quarter
-  tile buffer run. PDR on them was stopped undecided. The weight fetch proof
-  is unbounded at two IDs, four slots and two-beat bursts only. No proof
-  covers liveness.
+- The decoder and gearbox proofs are bounded (depths 6 to 8) and reach no
+  third tile: the cover runs put a third tile at step 6 (gearbox, 96 lanes),
+  15 (gearbox, 24 lanes) and 9 (decoder), past the depths that finish in ten
+  minutes. The gearbox's k-induction is split in three stages, and the middle
+  one (where each tag sits in the queue) stays undecided at the time limit,
+  so only the shape stage is an unbounded result and it alone runs in
+  `make formal`. The weight fetch proof is unbounded at two IDs, four slots
+  and two-beat bursts only, and the tile buffer's at a 4-bit lane row index.
+  No proof covers liveness.
 - `make synth LANES=24 BUILD_R=1` fails setup at WC by 39.0 ps, from the
   decoder gearbox's tile shape pointer into the decoder's group counter
   (37 cells), a path that kept only +7.0 ps in the decoder's own run. In the
@@ -278,8 +290,11 @@ now keeps a margin of 20 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`).
   input was in range the cycle before.
 - Top-level tests with N = 32,768 or 65,536 at batch 4 and 8 run only under
   `PRS_LONG=1`, because the bit-exact model is slow on them.
-- The full 24-lane suites (`make test-top-l24-full`) were not run on this
-  tree. CI runs the `L24_TESTS` and `R24_TESTS` subsets.
+- CI runs the `L24_TESTS` and `R24_TESTS` subsets at 24 lanes. The full
+  24-lane suites (`make test-top-l24-full`) ran on the tree before the
+  decoder's registered room test, the array's 35-bit build R sums and
+  `prs_ram_sp_keep`: build D 66 passed and 4 listed, build R 96 passed and
+  4 listed, none failed.
 - CI took 39.5 minutes on eight cores with two synthesis runs beside it (see
   Running), against an aim of half an hour, and was not timed on two cores,
   where the aim is 90 minutes.
