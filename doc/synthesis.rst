@@ -97,6 +97,12 @@ The whole engine, measured by ``make synth``:
      - +58.9 ps, +676.2 ps
    * - LANES = 24, build R
      - current
+     - 276,821
+     - 71,586
+     - 34
+     - +127.0 ps, +674.8 ps
+   * - LANES = 24, build R
+     - before the registered room test and the 35-bit sums
      - 284,356
      - 72,160
      - 34
@@ -144,10 +150,15 @@ The whole engine, measured by ``make synth``:
      - 27
      - +98.2 ps, +202.2 ps
 
-The 24-lane build R run fails setup at WC by 39.0 ps, from the decoder
-gearbox's tile shape pointer into the decoder's group counter (37 cells).
-In that run the array is 63,320 cells, above the aim of about 60,000 per
-unit. No setup endpoint fails in the other runs. Every hold failure is on a short path
+The 24-lane build R run failed setup at WC by 39.0 ps, from the decoder
+gearbox's tile shape pointer into the decoder's group counter (37 cells),
+and its array was 63,320 cells. On the current tree it passes with +127.0 ps,
+from the activation fetch's head flag into the absmax address (29 cells),
+and its units are the array 55,176 cells, the activation unit 47,043,
+dequantize 46,638, the sequencer 24,429, the decoder 23,871, the weight
+fetch 16,843 and the table builder 5,581, with the correction unit in the
+top level's 57,238. The decoder's worst path keeps +206.3 ps. No setup
+endpoint fails in the other runs. Every hold failure is on a short path
 that waits for hold buffers in layout. No memory over 4,096 bits is left in
 flops.
 

@@ -170,6 +170,7 @@ target figures are the requirement's.
 | Idle array cycles at a packing change, every ordered pair | at most 64 | 20 | `make test` (`test_target_packing_change`) |
 | Full-size synthesis, LANES = 96, build D, ASAP7 WC, 575 MHz | no negative setup slack | +134.7 ps, 453,733 instances, 29 SRAM macros | `make synth` |
 | Synthesis of the layout configuration, LANES = 24, build D | no negative setup slack | +58.9 ps, 211,710 instances, 29 SRAM macros | `make synth LANES=24` |
+| Synthesis of the layout configuration, LANES = 24, build R | no negative setup slack | +127.0 ps, 276,821 instances, 34 SRAM macros | `make synth LANES=24 BUILD_R=1` |
 | Largest unit of the 24-lane engine | at most about 60,000 cells, to be laid out alone | 55,149 (array, build R), 53,632 (correction unit, build R), 50,985 (array, build D), unit runs | `make synth UNIT=lut LANES=24 BUILD_R=1`, `make synth UNIT=cor LANES=24 BUILD_R=1`, `make synth UNIT=lut LANES=24` |
 | Gate-level job and reset from X, 24-lane netlist | pass | both pass (job 179 s, reset 47 s, 211,710-instance netlist) | `make gate` |
 | Layout, every unit at LANES = 24 | every net routed, no DRC, no negative setup or hold slack at WC and BC | not met, see Physical design | `make pnr` |
@@ -188,11 +189,10 @@ K = 32,768 leaves the array idle on 8.1 % of its cycles at 96 lanes
 (`test_group_k_32768_array_idle`, 14.9 % before dequantize returned credits
 on room).
 
-The 96-lane synthesis ran on this tree before the decoder's gated registers
-became `prs_gated_reg` instances with the same behaviour, and before the
-correction unit's slice store changed, which build D does not contain. The
-whole engine in build R at 24 lanes fails setup by 39.0 ps (see Known
-issues).
+The 96-lane build D and 24-lane build D syntheses ran on the tree before
+the decoder's registered room test, the array's 35-bit build R sums and
+`prs_ram_sp_keep`. The 24-lane build R synthesis ran on this tree and passes
+setup with +127.0 ps at WC (276,821 instances, array 55,176 cells).
 
 ## Physical design
 
@@ -274,13 +274,11 @@ weight fetch runs were started in the same session.
   `make formal`. The weight fetch proof is unbounded at two IDs, four slots
   and two-beat bursts only, and the tile buffer's at a 4-bit lane row index.
   No proof covers liveness.
-- `make synth LANES=24 BUILD_R=1` fails setup at WC by 39.0 ps, from the
-  decoder gearbox's tile shape pointer into the decoder's group counter
-  (37 cells), a path that kept only +7.0 ps in the decoder's own run. In the
-  same run (284,356 instances) the array is 63,320 cells, above the aim of
-  about 60,000 per unit. The 96-lane build R run had not ended when this
-  tree was committed, and the 96-lane build D figure predates the decoder's
-  move to `prs_gated_reg`. Hold is printed but not judged by `make synth`.
+- `make synth` at 96 lanes (both builds) and at 24 lanes in build D was not
+  repeated on this tree: the 96-lane build R run had not ended when it was
+  committed, and the build D figures predate the decoder's registered room
+  test, the array's 35-bit build R sums and `prs_ram_sp_keep`. Hold is
+  printed but not judged by `make synth`.
 - At 96 lanes the array's tables are 78 % of its cells (120,675 of 154,688 in
   its unit run), and dequantize grew by about 23,000 cells in build R with the
   side-by-side packed path.
