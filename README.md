@@ -135,12 +135,29 @@ are:
 | `test_error_abort_full_buffers` | `LANES` = 96 | the 96-lane quantizer keeps pace with the data port, so its beat buffer never fills and the test's precondition is not reached |
 | `test_target_port_busy`, `test_port_engine_idle`, `test_target_array_use` | `LANES` = 24 | these check the 96-lane targets; the 24-lane decoder takes at most a quarter of a weight beat per cycle (port busy 23.6 %), and the array use target counts 96 lanes |
 
-A clean-clone `.ci/run` of this tree's RTL passed in 2,368 s (39.5
-minutes) on the 8-core development machine while two synthesis runs shared
-it: build D at 96 lanes 67 passed and 3 listed, at 24 lanes 18, build R at
-96 lanes 38 and at 24 lanes 4, the seed suites, every unit testbench, the
-proofs, 35 planted test bugs as the table says (28 killed), and
-`make coverage`. It was not timed on an idle machine or on two cores.
+The unit testbenches compile their C++ at -O1 (`SIM_OPT` in each
+`dv/unit/*/Makefile`), because their runs are short and the compile takes
+most of their time, and the planted test bugs of the units build the same
+testbenches. The top-level models keep Verilator's default of -Os, because
+their suites run long and -O2 made a long test 12 % slower. Every planted
+test bug's copy compiles through ccache, and a copy's generated C++ differs
+from the others' only in the planted module, so the second and later copies
+of a testbench reuse all but one object.
+
+CI time of the test command, as measured:
+
+| Run | Tree | Time |
+|---|---|---|
+| CI's own clean-clone `.ci/run`, eight cores | before the decoder's registered room test and the -O1 unit builds | 1,745 s (29.1 minutes) |
+| clean-clone `.ci/run` under `taskset -c 0,1`, two cores of a shared machine | the same | 7,735 s (129 minutes) |
+
+The two-core run misses the 90-minute aim and runs past CI's 120-minute stop.
+Measured part by part on two cores, -O1 saves about a fifth of each unit
+testbench build (447 s to 372 s of CPU for the array's), which puts the
+two-core figure at about 120 minutes, an estimate and not a run. Of the
+two-core run's 15,470 core-seconds, about 4,700 are the top-level tests'
+simulation (3,284 of them on the 96-lane build D model with coverage
+counters) and about 780 each the compiles of the 96-lane models.
 
 ## Layout
 
@@ -293,10 +310,11 @@ weight fetch runs were started in the same session.
   decoder's registered room test, the array's 35-bit build R sums and
   `prs_ram_sp_keep`: build D 66 passed and 4 listed, build R 96 passed and
   4 listed, none failed.
-- CI took 39.5 minutes on eight cores with two synthesis runs beside it (see
-  Running), against an aim of half an hour, and was not timed on two cores,
-  where the aim is 90 minutes.
-  Coverage counters slow the simulations by about 1.35 times.
+- CI misses its two-core aim: `.ci/run` took 129 minutes under
+  `taskset -c 0,1` against the 90-minute aim, past CI's 120-minute stop, and
+  the -O1 unit builds are estimated to bring it to about 120 minutes, not
+  measured (see Running). On eight cores CI took 29.1 minutes. Coverage
+  counters slow the simulations by about 1.35 times.
 - Cover points not hit by any test and listed in `dv/coverage_waivers.txt`:
   `c_act_buffer_full` and `c_abort_full_buffers` (a full quantize beat
   buffer), `c_reset_error_drain` (a reset while an aborted job drains),
