@@ -241,8 +241,8 @@ arrival times, and hold repair keeps a 20 ps margin (`HOLD_SLACK_MARGIN` in
 for hold as well, every output fed straight from a flop needed about 105 ps
 of delay, and repair ran out of buffers on the wider units. The runs shared
 an eight-core machine with the test suites and synthesis runs (load average
-12 to 22): the table builder took 2.2 hours, and the sequencer, decoder and
-weight fetch runs were started in the same session.
+12 to 22), and the table builder took 2.2 hours. The sequencer, decoder and
+weight fetch runs were still running when this tree was committed.
 
 ## Known issues
 
