@@ -101,6 +101,12 @@ The whole engine, measured by ``make synth``:
      - 71,586
      - 34
      - +127.0 ps, +674.8 ps
+   * - LANES = 96, build R
+     - current
+     - 531,877
+     - 156,062
+     - 34
+     - +68.1 ps, +690.6 ps
    * - LANES = 24, build R
      - before the registered room test and the 35-bit sums
      - 284,356
@@ -157,8 +163,13 @@ from the activation fetch's head flag into the absmax address (29 cells),
 and its units are the array 55,176 cells, the activation unit 47,043,
 dequantize 46,638, the sequencer 24,429, the decoder 23,871, the weight
 fetch 16,843 and the table builder 5,581, with the correction unit in the
-top level's 57,238. The decoder's worst path keeps +206.3 ps. No setup
-endpoint fails in the other runs. Every hold failure is on a short path
+top level's 57,238. The decoder's worst path keeps +206.3 ps. The current
+96-lane build R run passes with +68.1 ps on the same activation path, and
+its units are the array 151,755 cells, dequantize 105,908, the activation
+unit 86,994, the decoder 85,211 (worst path +233.3 ps), the sequencer
+24,148, the weight fetch 16,921 and the table builder 5,589, with the
+correction unit in the top level's 55,349. No setup endpoint fails in the
+other runs. Every hold failure is on a short path
 that waits for hold buffers in layout. No memory over 4,096 bits is left in
 flops.
 

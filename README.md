@@ -187,6 +187,7 @@ target figures are the requirement's.
 | Idle array cycles at a packing change, every ordered pair | at most 64 | 20 | `make test` (`test_target_packing_change`) |
 | Full-size synthesis, LANES = 96, build D, ASAP7 WC, 575 MHz | no negative setup slack | +134.7 ps, 453,733 instances, 29 SRAM macros | `make synth` |
 | Synthesis of the layout configuration, LANES = 24, build D | no negative setup slack | +58.9 ps, 211,710 instances, 29 SRAM macros | `make synth LANES=24` |
+| Full-size synthesis, LANES = 96, build R, ASAP7 WC, 575 MHz | no negative setup slack | +68.1 ps, 531,877 instances, 34 SRAM macros | `make synth BUILD_R=1` |
 | Synthesis of the layout configuration, LANES = 24, build R | no negative setup slack | +127.0 ps, 276,821 instances, 34 SRAM macros | `make synth LANES=24 BUILD_R=1` |
 | Largest unit of the 24-lane engine | at most about 60,000 cells, to be laid out alone | 55,149 (array, build R), 53,632 (correction unit, build R), 50,985 (array, build D), unit runs | `make synth UNIT=lut LANES=24 BUILD_R=1`, `make synth UNIT=cor LANES=24 BUILD_R=1`, `make synth UNIT=lut LANES=24` |
 | Gate-level job and reset from X, 24-lane netlist | pass | both pass (job 179 s, reset 47 s, 211,710-instance netlist) | `make gate` |
@@ -208,8 +209,10 @@ on room).
 
 The 96-lane build D and 24-lane build D syntheses ran on the tree before
 the decoder's registered room test, the array's 35-bit build R sums and
-`prs_ram_sp_keep`. The 24-lane build R synthesis ran on this tree and passes
-setup with +127.0 ps at WC (276,821 instances, array 55,176 cells).
+`prs_ram_sp_keep`. The build R syntheses ran on this tree and pass setup at
+WC with +68.1 ps at 96 lanes and +127.0 ps at 24 lanes (276,821 instances,
+array 55,176 cells), both worst on the activation fetch's head flag into the
+absmax address.
 
 ## Physical design
 
@@ -291,11 +294,10 @@ weight fetch runs were still running when this tree was committed.
   `make formal`. The weight fetch proof is unbounded at two IDs, four slots
   and two-beat bursts only, and the tile buffer's at a 4-bit lane row index.
   No proof covers liveness.
-- `make synth` at 96 lanes (both builds) and at 24 lanes in build D was not
-  repeated on this tree: the 96-lane build R run had not ended when it was
-  committed, and the build D figures predate the decoder's registered room
-  test, the array's 35-bit build R sums and `prs_ram_sp_keep`. Hold is
-  printed but not judged by `make synth`.
+- `make synth` in build D (96 and 24 lanes) was not repeated on this tree.
+  Its figures predate the decoder's registered room test, the array's 35-bit
+  build R sums and `prs_ram_sp_keep`. Hold is printed but not judged by
+  `make synth`.
 - At 96 lanes the array's tables are 78 % of its cells (120,675 of 154,688 in
   its unit run), and dequantize grew by about 23,000 cells in build R with the
   side-by-side packed path.
