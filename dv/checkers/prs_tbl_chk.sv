@@ -260,7 +260,9 @@ module prs_tbl_chk #(
   // random values in simulation and only a reset edge clears them. The flag
   // itself starts low, or a reset held from time 0 would be checked at its
   // first edge.
+  /* verilator lint_off PROCASSINIT */
   logic reset_held = 1'b0;
+  /* verilator lint_on PROCASSINIT */
 
   always_ff @(posedge clk) begin
     reset_held <= !rst_n;
