@@ -2,6 +2,7 @@
 module prs_top_bound_chk #(
     parameter integer BUILD_R = 0,
     parameter integer ACC_W   = 32,
+    parameter integer SUM_W   = 32,
     parameter integer PART_W  = 17
 ) (
     input wire               clk,
@@ -9,7 +10,7 @@ module prs_top_bound_chk #(
     // array
     input wire               valid_s6,
     input wire               group_s6,
-    input wire [3*ACC_W-1:0] entry_s6,
+    input wire [3*SUM_W-1:0] correction_s6,
     input wire               valid_s7,
     input wire [ PART_W-1:0] part_0_s7,
     input wire [ PART_W-1:0] part_1_s7,
@@ -57,7 +58,7 @@ module prs_top_bound_chk #(
       assign parts[2] = part_2_s7;
 
       for (position = 0; position < 3; position = position + 1) begin : g_third
-        wire [ACC_W-1:0] entry = entry_s6[position*ACC_W+:ACC_W];
+        wire [SUM_W-1:0] entry = correction_s6[position*SUM_W+:SUM_W];
 
         a_entry_bound :
         assert property (@(posedge clk) disable iff (!rst_n || $time == 0) valid_s6 |-> bounded(
@@ -71,7 +72,7 @@ module prs_top_bound_chk #(
       end
     end else begin : g_plain
       /* verilator lint_off UNUSEDSIGNAL */  // build D has no corrections
-      wire unused_parts = |{valid_s6, group_s6, entry_s6, valid_s7, part_0_s7, part_1_s7,
+      wire unused_parts = |{valid_s6, group_s6, correction_s6, valid_s7, part_0_s7, part_1_s7,
                             part_2_s7, group_s7};
       /* verilator lint_on UNUSEDSIGNAL */
     end
@@ -104,13 +105,14 @@ endmodule
 bind prs_top prs_top_bound_chk #(
     .BUILD_R(BUILD_R),
     .ACC_W  (ACC_W),
+    .SUM_W  ((BUILD_R != 0) ? 26 + PRS_ACC_FRAC_R : ACC_W),
     .PART_W ((BUILD_R != 0) ? ACC_W : PRS_THIRD_SUM_W + 2)
 ) u_prs_top_bound_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .valid_s6        (u_lut.u_acc.valid_s6),
     .group_s6        (u_lut.u_acc.group_s6),
-    .entry_s6        (u_lut.u_acc.entry_s6),
+    .correction_s6   (u_lut.u_acc.correction_s6),
     .valid_s7        (u_lut.u_acc.valid_s7),
     .part_0_s7       (u_lut.u_acc.part_s7[0]),
     .part_1_s7       (u_lut.u_acc.part_s7[1]),

@@ -199,10 +199,6 @@ module prs_lut_acc #(
   wire [3*PART_W-1:0] third_part;
   wire [ 3*SUM_W-1:0] correction_s6;
 
-  /* verilator lint_off UNUSEDSIGNAL */  // for the top-level bound checker
-  wire [ 3*ACC_W-1:0] entry_s6;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // CORRECTIONS
   // In build R each third adds its entry of the lane row, and the row sum of
   // an unpacked tile adds all three. The entries' sum is formed a stage early
@@ -223,11 +219,6 @@ module prs_lut_acc #(
 
       assign correction_s6 = cv_s6;
 
-      for (third = 0; third < 3; third = third + 1) begin : g_entry
-        wire [SUM_W-1:0] entry = cv_s6[third*SUM_W+:SUM_W];
-        assign entry_s6[third*ACC_W+:ACC_W] = {{(ACC_W - SUM_W) {entry[SUM_W-1]}}, entry};
-      end
-
       prs_lut_fix_add #(
           .TERM_W(SLICE_W),
           .ACC_W (SUM_W),
@@ -247,7 +238,6 @@ module prs_lut_acc #(
 
       assign row_part      = row_sum;
       assign correction_s6 = {(3 * SUM_W) {1'b0}};
-      assign entry_s6      = {(3 * ACC_W) {1'b0}};
 
       /* verilator lint_off UNUSEDSIGNAL */  // build D has no corrections
       wire unused_cv = |{prs_lut_cv_s5, correction_s6};
