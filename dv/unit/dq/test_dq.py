@@ -859,6 +859,53 @@ async def test_scale_reuse_small(dut):
     assert [code for _, code, _ in bench.status] == [0, 0], bench.status
 
 
+# SPAN RETURNS
+def span_returns(job):
+    """Span returns at one span a cycle: every span of an unpacked per-group bundle after its first."""
+    if job.smode != GROUP:
+        return 0
+    return sum(len(t["sums"][key]) - 1 for t in job.tiles if not t["packed"] for key in t["sums"])
+
+
+async def watch_span_returns(dut, counts):
+    issue = dut.u_fp.u_issue
+    while True:
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        held = int(issue.f0_valid.value)
+        end = held and int(issue.f0_end.value)
+        if int(issue.ret_due.value):
+            counts["returns"] += 1
+            if held and not end:
+                counts["op_held"] += 1
+        if end and int(issue.ret_busy.value):
+            counts["end_held"] += 1
+
+
+# With three spans a cycle a bundle goes through the chain whole and no span
+# returns, so the test runs at 24 lanes only.
+if SPANS == 1:
+    @cocotb.test()
+    async def test_span_return(dut):
+        """Per-group rows of three and two groups a slice, each later span returning to the load."""
+        bench, rng = await start(dut, 16, gap_p=0.0, aw_ready_p=1.0, w_ready_p=1.0,
+                                 commit_delay=(0, 0))
+        job = Job(rng, 0, GROUP, 2, 20, 384 + 200, 0x400000, 64)
+        fill_random(job, rng)
+        counts = {"returns": 0, "op_held": 0, "end_held": 0}
+        task = cocotb.start_soon(watch_span_returns(dut, counts))
+        await bench.run_jobs([job])
+        task.cancel()
+        dut._log.info("span returns %s", counts)
+        assert counts["returns"] == span_returns(job), \
+            f"{counts['returns']} span returns, expected {span_returns(job)}"
+        assert counts["op_held"] > 0, "no op waited in the issue register behind a returning span"
+        assert counts["end_held"] > 0, "no end op waited for the spans of its pass"
+        count = check_memory(bench, [job])
+        assert bench.status == [(0, 0, 0)], bench.status
+        dut._log.info("outputs checked: %d", count)
+
+
 # BUILD R: 40-BIT SPANS WITH 9 FRACTION BITS
 def subnormal_count(outputs):
     return sum(1 for bits in outputs.values() if (bits & 0x7F80) == 0 and (bits & 0x7F))
