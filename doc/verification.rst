@@ -54,7 +54,9 @@ Test plan
        IDs reordered), ``test_group_k_32768_array_idle`` (reports the array's
        idle cycles in a per-group job)
    * - Activations
-     - ``test_activation_corners``, ``test_activation_directed``, and the
+     - ``test_activation_corners``, ``test_activation_directed``,
+       ``test_quantize_buffer_full`` (quantize reads outstanding past the room
+       of the activation unit's buffer, with the data port paced), and the
        activation unit's ``test_tie_case`` and ``test_absmax_range``
    * - Registers
      - ``test_registers``, ``test_registers_same_cycle``,
@@ -74,14 +76,18 @@ Test plan
        stream lengths, an error found early in the next job, several errors
        in one job, and an activation read error while the decoder's input
        buffer and the quantizer's beat buffer are full
-       (``test_error_abort_full_buffers``). After every abort in these tests RESUME runs a job with
+       (``test_error_abort_full_buffers``, and
+       ``test_error_abort_full_buffers_paced`` with the data port paced in the
+       quantize pass). After every abort in these tests RESUME runs a job with
        B * K = 65,536 (two rows, batch 2, 8 or 4), which completes only if
        the abort freed the whole scratchpad. The descriptor checks of
        ``test_error_fields_a`` to ``_c`` are each followed by such a job too
    * - Reset
      - ``test_reset_mid_job``, ``test_reset_mid_output_writes``,
        ``test_reset_first_cycle_access``, ``test_reset_sixteen_bursts``,
-       ``test_reset_error_drain``, ``test_reset_activation_loading``
+       ``test_reset_error_drain``, ``test_reset_activation_loading``,
+       ``test_reset_drain_sweep`` (six resets across the drain after a weight
+       SLVERR, each followed by a register check and a new job)
    * - Targets
      - ``test_target_port_busy``, ``test_port_engine_idle``,
        ``test_target_array_use``, ``test_target_batch8``,
@@ -972,7 +978,7 @@ as hit when either build hits it.
      - 0
    * - ``c_reset_error_drain``
      - reset while the sequencer drains after an error
-     - 0
+     - 6 (``test_reset_drain_sweep``)
      - 0
    * - ``c_reset_first_access``
      - a register request while the synchronizer holds the block
@@ -992,11 +998,11 @@ as hit when either build hits it.
      - 312,205
    * - ``c_act_buffer_full``
      - a quantize read waits for room in the quantize buffer
-     - 0
+     - 0 (2,383 and 8,850 at 24 lanes)
      - 0
    * - ``c_abort_full_buffers``
      - an activation read error with both buffers full
-     - 0
+     - 0 (1 at 24 lanes)
      - 0
    * - ``c_replay``, ``c_replay_eighth_token``
      - a lane row enters for token 1 or later, or for token 7
@@ -1004,28 +1010,47 @@ as hit when either build hits it.
      - 71,840, 2,919
 
 The hit counts above are of an earlier run, on the tree before the RAM and
-clock gate models changed. In the CI run of the current tree every point was
-hit in build D or build R except the five below, which are listed in
-``dv/coverage_waivers.txt``:
+clock gate models changed, apart from the three points that
+``test_drain.py`` aims at, whose counts come from its own runs. In the CI
+run of the current tree every point was hit in build D or build R except the
+ones listed in ``dv/coverage_waivers.txt``:
 
-- ``c_act_buffer_full`` and ``c_abort_full_buffers``.
-  ``test_error_abort_full_buffers`` infers a full quantize buffer from port
-  timing, but the room check of the activation fetch never held a quantize
-  read in it, so its reads were slowed by another limit.
-- ``c_reset_error_drain``. ``test_reset_error_drain`` resets with bursts out
-  after the faulted weight beat (``c_reset_weight_error``), before the
-  sequencer requests its flush.
-- ``c_span_return`` of ``prs_dq_chk``, whose signal is tied low at 96 lanes.
+- ``c_act_buffer_full`` and ``c_abort_full_buffers`` at 96 lanes. The
+  activation unit keeps at most 16 reads of 16 beats outstanding and the
+  quantizer empties its buffer at one beat per cycle, so the room reserved
+  in the 512-entry quantize buffer never passed 299 entries in runs that
+  read its count, and no quantize read waits for room. At 24 lanes
+  ``test_quantize_buffer_full`` and ``test_error_abort_full_buffers_paced``
+  reach both points.
+- ``c_span_return`` of ``prs_dq_chk``, whose signal is tied low at 96 lanes,
+  where dequantize takes three spans a cycle. The 24-lane dequantize
+  testbench hits it in both builds (``test_span_return``).
 - ``c_pair_prefetch`` of ``prs_dq_chk``. In every run the lower word of a
   straddling per-group operation was still held from the operation before
   it, so the read ahead of such an operation never happened.
 
-The two buffer points were first defined on the quantize buffer's own count,
-which never fills because every read reserves its room. They were redefined
-after the build D suite had run, so in build D only
-``test_error_abort_full_buffers`` and ``test_reset_error_drain`` ran with the
-present definitions, on a rebuilt model. ``c_reset_weight_error`` was added at
-the same time and comes from those two tests too.
+The tests of ``test_drain.py`` check at the ports that their case was made
+and fail otherwise. ``test_reset_drain_sweep`` puts SLVERR on the first beat
+of a job's weight stream and queues a second job behind it. The weight port
+then withholds every beat for 400 cycles and returns the rest at its usual
+rate, so the drain cannot end while bursts are out. At the ports the flush
+request shows as the end of the second job's activation reads, about 45
+cycles late, so the first part of the drain window is not swept. The test
+resets at six points, three while the beats are withheld and three while the
+last 160, 32 and 2 beats return. At each reset the second job's reads must
+have stopped for at least 100 cycles, weight beats must be out and no error
+record may have been written. After each reset the registers must read as
+after reset and a new job must be correct.
+
+``test_quantize_buffer_full`` and ``test_error_abort_full_buffers_paced`` let
+the data-port RAM take every AR at once and, from the first quantize read,
+withhold RVALID on 90 % of cycles, so the quantize reads of a 512-beat token
+stay outstanding. The quantize beats requested and not yet returned are a
+lower bound on the room reserved, and the case is made when they exceed the
+room less one burst (240 beats at 24 lanes, 496 at 96 lanes). In the abort
+test the weight port must also stand still for 400 cycles with the stream
+not wholly requested. At 96 lanes both fail on that check with 256 and 249
+beats outstanding, and both are listed as known issues.
 
 Cost of the counters
 ~~~~~~~~~~~~~~~~~~~~

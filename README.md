@@ -133,6 +133,7 @@ are:
 | `test_target_port_busy` | all | weight port busy 88.7 % of job cycles against the 90 % target with RVALID withheld on 10 % of cycles |
 | `test_group_k_32768_array_idle` | all | a per-group job at K = 32,768 must keep the array use and weight port busy of the per-tensor job of the same shape within one percentage point. Its stream carries 23,894 beats against 21,847 (one scale beat per 128-element group), so both cannot hold at once. Dequantize no longer holds the array (no cycle waits for a credit), and the array waits for the weight stream |
 | `test_error_abort_full_buffers` | `LANES` = 96 | the 96-lane quantizer keeps pace with the data port, so its beat buffer never fills and the test's precondition is not reached |
+| `test_quantize_buffer_full`, `test_error_abort_full_buffers_paced` | `LANES` = 96 | the 96-lane activation unit keeps at most 16 reads of 16 beats outstanding and quantizes a beat per cycle, so its quantize reservations never pass 256 beats of the 497 the tests need |
 | `test_target_port_busy`, `test_port_engine_idle`, `test_target_array_use` | `LANES` = 24 | these check the 96-lane targets; the 24-lane decoder takes at most a quarter of a weight beat per cycle (port busy 23.6 %), and the array use target counts 96 lanes |
 
 The unit testbenches compile their C++ at -O1 (`SIM_OPT` in each
@@ -276,6 +277,11 @@ weight fetch runs were still running when this tree was committed.
 - `test_error_abort_full_buffers` fails at 96 lanes (listed): the 96-lane
   quantizer keeps pace with the data port, so its beat buffer never fills and
   the test's precondition is not reached.
+- `test_quantize_buffer_full` and `test_error_abort_full_buffers_paced`
+  fail at 96 lanes (listed). With the data port paced, the activation unit
+  keeps 256 quantize beats outstanding in 16 reads and no more, and its
+  buffer holds 512, so no quantize read waits for room. Both pass at 24
+  lanes.
 - The layout is not signed off (`make pnr`). The table builder passes
   (hold +13.3 ps at BC, 0 DRC). The sequencer, decoder and weight fetch runs
   had not finished when this tree was committed, and the activation unit,
@@ -317,8 +323,8 @@ weight fetch runs were still running when this tree was committed.
   the -O1 unit builds are estimated to bring it to about 120 minutes, not
   measured (see Running). On eight cores CI took 29.1 minutes. Coverage
   counters slow the simulations by about 1.35 times.
-- Cover points not hit by any test and listed in `dv/coverage_waivers.txt`:
-  `c_act_buffer_full` and `c_abort_full_buffers` (a full quantize beat
-  buffer), `c_reset_error_drain` (a reset while an aborted job drains),
-  `c_span_return` (tied low at 96 lanes) and `c_pair_prefetch` (a straddling
+- Cover points not hit at 96 lanes and listed in `dv/coverage_waivers.txt`:
+  `c_act_buffer_full` and `c_abort_full_buffers` (a full quantize buffer,
+  reached at 24 lanes), `c_span_return` (tied low at 96 lanes, hit by the
+  24-lane dequantize testbench) and `c_pair_prefetch` (a straddling
   per-group operation whose lower word is no longer held).
