@@ -64,30 +64,50 @@ module prs_dec_gearbox #(
     end
   endfunction
 
+  // LANE-THIRD RUNS
+  // Run r of the sub-row from lane start falls in lane third start / 32 + r.
+  // The result is {lanes of the sub-row in the run, lanes of them that take a group}.
+  function automatic [15:0] run_lanes(input [6:0] groups, input [1:0] rows, input [7:0] start,
+                                      input [1:0] run_index);
+    reg [7:0] third;
+    reg [8:0] ahead;
+    reg [8:0] reach;
+    reg [7:0] low;
+    reg [7:0] high;
+    reg [7:0] used;
+    begin
+      third = {5'd0, start[7:5]} + {6'd0, run_index};
+      ahead = {1'b0, start} - {1'b0, third[2:0], 5'd0};
+      low   = ahead[8] ? 8'd0 : ahead[7:0];
+      reach = {1'b0, start} + LANES[8:0] - {1'b0, third[2:0], 5'd0};
+      high  = reach[8] ? 8'd0 : (reach > 9'd32) ? 8'd32 : reach[7:0];
+      if (third >= 8'd3 || high <= low) begin
+        used = 8'd0;
+        high = low;
+      end else if (third >= {6'd0, rows} || {1'b0, groups} <= low) begin
+        used = 8'd0;
+      end else if ({1'b0, groups} < high) begin
+        used = {1'b0, groups} - low;
+      end else begin
+        used = high - low;
+      end
+      run_lanes = {high - low, used};
+    end
+  endfunction
+
   function automatic [7:0] sub_need(input [6:0] groups, input is_packed, input [1:0] rows,
                                     input [1:0] index);
     reg [7:0] start;
-    reg [7:0] first_third;
-    reg [7:0] need_third;
-    reg [8:0] need_ahead;
-    reg [8:0] need_reach;
-    reg [7:0] need_low;
-    reg [7:0] need_high;
+    /* verilator lint_off UNUSEDSIGNAL */  // the need takes only the group count
+    reg [15:0] lanes_used;
+    /* verilator lint_on UNUSEDSIGNAL */
     integer run_index;
     begin
       start = LANES[7:0] * {6'd0, index};
-      first_third = {5'd0, start[7:5]};
       sub_need = 8'd0;
       for (run_index = 0; run_index < RUNS; run_index = run_index + 1) begin
-        need_third = first_third + run_index[7:0];
-        need_ahead = {1'b0, start} - {1'b0, need_third[2:0], 5'd0};
-        need_low   = need_ahead[8] ? 8'd0 : need_ahead[7:0];
-        need_reach = {1'b0, start} + LANES[8:0] - {1'b0, need_third[2:0], 5'd0};
-        need_high  = need_reach[8] ? 8'd0 : (need_reach > 9'd32) ? 8'd32 : need_reach[7:0];
-        if (need_third < 8'd3 && need_low < need_high && need_third < {6'd0, rows} &&
-            {1'b0, groups} > need_low) begin
-          sub_need = sub_need + (({1'b0, groups} < need_high) ? {1'b0, groups} : need_high) - need_low;
-        end
+        lanes_used = run_lanes(groups, rows, start, run_index[1:0]);
+        sub_need   = sub_need + lanes_used[7:0];
       end
       if (!is_packed) begin
         sub_need = ({1'b0, groups} <= start) ? 8'd0 :
@@ -120,34 +140,15 @@ module prs_dec_gearbox #(
   wire [7:0] window = LANES[7:0] * {6'd0, sub_index};
   reg [7:0] skip[0:RUNS-1];
   integer r;
-  reg [7:0] third;
-  reg [8:0] ahead;
-  reg [8:0] reach;
-  reg [7:0] low;
-  reg [7:0] high;
-  reg [7:0] used;
+  reg [15:0] run_fill;
   reg [7:0] empty;
 
   always @(*) begin
     empty = 8'd0;
     for (r = 0; r < RUNS; r = r + 1) begin
-      skip[r] = empty;
-      third   = {5'd0, window[7:5]} + r[7:0];
-      ahead   = {1'b0, window} - {1'b0, third[2:0], 5'd0};
-      low     = ahead[8] ? 8'd0 : ahead[7:0];
-      reach   = {1'b0, window} + LANES[8:0] - {1'b0, third[2:0], 5'd0};
-      high    = reach[8] ? 8'd0 : (reach > 9'd32) ? 8'd32 : reach[7:0];
-      if (third >= 8'd3 || high <= low) begin
-        used = 8'd0;
-        high = low;
-      end else if (third >= {6'd0, lr_rows} || {1'b0, head_groups} <= low) begin
-        used = 8'd0;
-      end else if ({1'b0, head_groups} < high) begin
-        used = {1'b0, head_groups} - low;
-      end else begin
-        used = high - low;
-      end
-      empty = empty + (high - low) - used;
+      skip[r]  = empty;
+      run_fill = run_lanes(head_groups, lr_rows, window, r[1:0]);
+      empty    = empty + run_fill[15:8] - run_fill[7:0];
     end
   end
 
