@@ -175,7 +175,8 @@ test-top-full: top-r0-l96-full top-r1-l96-full top-r0-l24-full top-r1-l24-full
 test-top-l24-full: top-r0-l24-full top-r1-l24-full
 
 # Planted test bugs of the units whose tests pass, each on its own copy. A row
-# runs only after its unit's testbench passed in the same run.
+# runs only after every build of its unit's testbench passed in the same run,
+# so that the copy finds that build's objects in the compiler cache.
 MUTANT_UNITS ?= wf dec act lut dq cor tbl
 MUTANT_WORK  := $(CURDIR)/build/mutants
 MUTANT_ROWS  := $(shell $(PYTHON) dv/mutants/run.py --list --unit-benches --units $(MUTANT_UNITS))
@@ -185,8 +186,8 @@ MUTANT_IDS   := $(foreach row,$(MUTANT_ROWS),$(word 1,$(subst :, ,$(row))))
 # then its suite, gets the job slots first.
 define mutant_row
 .PHONY: mutant-$(1)
-mutant-$(1): unit-$(2) | model-r0-l96 model-r0-l24 model-r1-l96
-	+@$(PYTHON) dv/mutants/run.py --rows $(1) --jobs 1 --work $(MUTANT_WORK) > /dev/null || true
+mutant-$(1): unit-$(2) $(filter unit-$(2)-%,$(UNIT_VARIANTS)) | model-r0-l96 model-r0-l24 model-r1-l96
+	+@$$(MUTANT_UNIT_ENV) $(PYTHON) dv/mutants/run.py --rows $(1) --jobs 1 --work $(MUTANT_WORK) > /dev/null || true
 endef
 $(foreach row,$(MUTANT_ROWS),$(eval $(call mutant_row,$(word 1,$(subst :, ,$(row))),$(word 2,$(subst :, ,$(row))))))
 
@@ -212,8 +213,15 @@ test-mutants: $(addprefix mutant-,$(MUTANT_IDS) $(MUTANT_TOP_IDS))
 # file. make coverage then reports that run without simulating again.
 RTL_COVERAGE ?= 0
 ifeq ($(RTL_COVERAGE),1)
-$(UNIT_TARGETS) $(UNIT_VARIANTS): export COMPILE_ARGS := --coverage-line --coverage-user -Wno-SIDEEFFECT
-$(UNIT_TARGETS) $(UNIT_VARIANTS): export SIM_ARGS := +verilator+coverage+file+$$(SIM_BUILD)/coverage.dat
+UNIT_COVERAGE_COMPILE := --coverage-line --coverage-user -Wno-SIDEEFFECT
+UNIT_COVERAGE_SIM     := +verilator+coverage+file+$$(SIM_BUILD)/coverage.dat
+$(UNIT_TARGETS) $(UNIT_VARIANTS): export COMPILE_ARGS := $(UNIT_COVERAGE_COMPILE)
+$(UNIT_TARGETS) $(UNIT_VARIANTS): export SIM_ARGS := $(UNIT_COVERAGE_SIM)
+
+# The copies of the planted test bugs build their unit testbench with the same
+# counters, so that the generated C++ matches the unit run's and its objects
+# come from the compiler cache. The copies' data files are not reported.
+MUTANT_UNIT_ENV := COMPILE_ARGS='$(UNIT_COVERAGE_COMPILE)' SIM_ARGS='$(UNIT_COVERAGE_SIM)'
 endif
 
 coverage:

@@ -37,6 +37,16 @@ COMPILE_ARGS += --assert --x-assign unique --x-initial unique
 COMPILE_ARGS += -Wno-lint -Wno-style
 # Smaller files and functions halve the C++ compile time of the whole block
 COMPILE_ARGS += --output-split 5000 --output-split-cfuncs 2000
+
+# VPI sees the ports and only the internal signals the tests use. cocotb's
+# --public-flat-rw is taken out below, because with every signal writable
+# Verilator evaluates most of the logic again on each call from the
+# testbench, and the model compiled and ran about 2.5 times slower. A test
+# that touches another internal signal adds it here as module:signal.
+VPI_SIGNALS := prs_top:* prs_sync_rst:sync prs_lut:prs_lut_rd_valid_s1
+VPI_CONFIG := $(SIM_BUILD)/vpi.vlt
+CUSTOM_COMPILE_DEPS += $(VPI_CONFIG)
+
 BUILD_ARGS += $(PARALLEL)
 COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
@@ -113,4 +123,15 @@ $(RESULTS_DIR)/%.xml:
 	  COCOTB_RESULTS_FILE=$@ timeout -k 10 $(TEST_TIMEOUT) $(SIM_BUILD)/Vtop $(SIM_ARGS) $(EXTRA_ARGS) \
 	  $(COCOTB_PLUSARGS) > $(RESULTS_DIR)/$*.log 2>&1; echo $$? > $(RESULTS_DIR)/$*.rc
 
+# The file is replaced only when the list changed, so the model is rebuilt
+# then and not after other edits of this file.
+.PHONY: vpi-config
+$(VPI_CONFIG): vpi-config | $(SIM_BUILD)
+	@printf '`verilator_config\n' > $@.new
+	@$(foreach signal,$(VPI_SIGNALS),printf 'public_flat_rw -module "%s" -var "%s"\n' \
+	  '$(word 1,$(subst :, ,$(signal)))' '$(word 2,$(subst :, ,$(signal)))' >> $@.new;)
+	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
+
 include $(shell cocotb-config --makefiles)/Makefile.sim
+
+COMPILE_ARGS := $(filter-out --public-flat-rw,$(COMPILE_ARGS)) $(VPI_CONFIG)
