@@ -116,7 +116,8 @@ L24_TESTS := test_gemv_two_bit_2048 test_k_range test_n_range test_five_trit tes
   test_scale_per_tensor test_scale_per_group test_batch test_mixed_packings_queued \
   test_error_illegal_code test_error_weight_slverr test_error_abort_frees_scratchpad \
   test_reset_mid_job test_reset_first_cycle_access test_target_packing_change \
-  test_registers test_error_ring_access test_error_descriptor_field
+  test_registers test_error_ring_access test_error_descriptor_field test_reset_drain_sweep \
+  test_quantize_buffer_full test_error_abort_full_buffers_paced
 
 # Build R runs its own tests and a main-path subset of build D's on the
 # 96-lane model, so CI keeps to its time budget. make test-top-full runs every
@@ -161,7 +162,7 @@ top-r1-l24 top-r1-l24-full: model-r1-l24
 
 # Random initial state: the reset tests again at four more seeds, each
 # changing the simulator's initial values and the test stimulus
-SEED_TESTS := test_reset_first_cycle_access test_reset_mid_job
+SEED_TESTS := test_reset_first_cycle_access test_reset_mid_job test_reset_drain_sweep
 SEEDS      := 1 2 3 4
 $(foreach seed,$(SEEDS),$(eval $(call top_suite,top-r0-l96-seed$(seed),0,96,SEED_TESTS,\
   SEED=$(seed) RESULTS_DIR=$(TOP_BUILD)/r0_l96/results_seed$(seed))))
