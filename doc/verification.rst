@@ -1103,6 +1103,75 @@ The CI command with ``RTL_COVERAGE=1`` took 3,131 s on eight cores that
 layout, synthesis and gate-level runs shared (load average about 15). It was
 not timed on an idle machine or on two cores.
 
+Visibility of the top-level models
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+cocotb builds a Verilator model with ``--public-flat-rw``, which makes every
+signal readable and writable over VPI. Verilator must then assume that any
+signal can change between two calls from the testbench, so it places most of
+the combinational logic in its input region and evaluates it again on every
+call. The top-level models in ``dv/tb`` are built without that option. A
+Verilator configuration file written into the model's build folder
+(``vpi.vlt``, from ``VPI_SIGNALS`` in ``dv/tb/Makefile``) makes only these
+signals public:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Signals
+     - Used by
+   * - ``prs_top``
+     - every port and parameter
+     - the whole testbench
+   * - ``prs_sync_rst``
+     - ``sync``
+     - the testbench sets it high at time 0 so that reset falls
+   * - ``prs_lut``
+     - ``prs_lut_rd_valid_s1``
+     - ``ArrayMonitor``, the array use figure
+
+A test that reads or sets another internal signal must add it to
+``VPI_SIGNALS``. The unit testbenches keep ``--public-flat-rw``.
+
+The stimulus, the assertions and the cycle-by-cycle behaviour at the ports
+are unchanged. Two things differ from a model built with every signal
+public:
+
+- Line and branch counts of combinational blocks. Verilator evaluates those
+  blocks fewer times, so their counts are lower. In ``test_target_batch8``
+  the cover points of ``--coverage-user`` had the same counts on both models,
+  532 of 2,547 line and branch points had other counts, and two points were
+  hit only on the fully public model: the ``|bad`` arm of the decoder's error
+  ``always @(*)`` block (``prs_dec.v``, 1,327 evaluations in a test without
+  an illegal code) and one ``?:`` arm in ``prs_dq_fp.v`` (2 hits). The full
+  data of ``make coverage`` has not been taken on these models yet.
+- The order in which the RAM models draw ``$urandom`` for their undefined
+  read data can change, so that data differs. The initial values of
+  ``--x-initial unique`` are drawn per variable from its scope and name, so
+  they do not depend on which other signals are public.
+
+Measured on one 96-lane build D model with counters, from a cold compiler
+cache, three compile jobs, on a machine shared with layout runs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Every signal public (CPU s)
+     - Ports and two signals (CPU s)
+   * - Verilator and C++ compile of the model
+     - 920.6
+     - 369.3
+   * - ``test_target_batch8``, both models at once
+     - 140.3
+     - 56.8
+   * - the 70 tests of ``top-r0-l96`` with counters, three jobs
+     - not run (3,284 in the two-core CI run)
+     - 1,704.1 (67 passed, 3 known issues, 0 failed)
+
+The generated C++ fell from 70.9 MB in 247 files to 32.3 MB in 132 files.
+
 Gate-level tests
 ----------------
 

@@ -140,10 +140,16 @@ The unit testbenches compile their C++ at -O1 (`SIM_OPT` in each
 `dv/unit/*/Makefile`), because their runs are short and the compile takes
 most of their time, and the planted test bugs of the units build the same
 testbenches. The top-level models keep Verilator's default of -Os, because
-their suites run long and -O2 made a long test 12 % slower. Every planted
-test bug's copy compiles through ccache, and a copy's generated C++ differs
-from the others' only in the planted module, so the second and later copies
-of a testbench reuse all but one object.
+their suites run long and -O2 made a long test 12 % slower. They are built
+without cocotb's `--public-flat-rw`. Only the ports and the internal signals
+named in `VPI_SIGNALS` (`dv/tb/Makefile`) are visible over VPI, which made
+the 96-lane model compile in 40 % of the processor time and run a long test
+2.5 times faster. Every planted test bug's copy compiles through ccache, and
+a copy's generated C++ differs from the others' only in the planted module.
+In a coverage run the copies build their unit testbench with the same
+counters as the unit runs, and a row starts only after every build of its
+unit's testbench, so even the first copy of a testbench takes its objects
+from the compiler cache.
 
 CI time of the test command, as measured:
 
