@@ -1,10 +1,16 @@
 // Bound checker of the activation unit.
 module prs_act_chk #(
     parameter integer ADDR_W = 40,
-    parameter integer BUF_DEPTH = 512
+    parameter integer BUF_DEPTH = 512,
+    parameter integer JI_W = 309,
+    parameter integer JI_BATCH = 0,
+    parameter integer JI_K = 21
 ) (
     input wire              clk,
     input wire              rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */  // batch and K of the job record only
+    input wire [2*JI_W-1:0] prs_seq_job_info,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire              prs_seq_act_valid,
     input wire              prs_act_cmd_ready,
     input wire              prs_seq_act_slot,
@@ -15,6 +21,8 @@ module prs_act_chk #(
     input wire              prs_seq_act_r_valid,
     input wire              prs_seq_act_r_last,
     input wire              prs_act_st_valid,
+    input wire              prs_act_accept,
+    input wire [  2*16-1:0] prs_act_base,
     input wire [   2*4-1:0] prs_act_tokens,
     input wire              prs_tbl_free_valid,
     input wire [      16:0] prs_tbl_free_bytes,
@@ -37,10 +45,13 @@ module prs_act_chk #(
     input wire              prs_act_buf_push,
     input wire [       9:0] prs_act_buf_count,
     input wire [      15:0] prs_act_wr_ptr,
-    input wire [       5:0] prs_act_wr_bytes
+    input wire [       5:0] prs_act_wr_bytes,
+    input wire [      10:0] prs_act_wr_word,
+    input wire              prs_act_wr_grant
 );
 
   localparam [16:0] SPAD_BYTES = 17'd65536;
+  localparam [16:0] WORD_BYTES = 17'd32;
 
   // RESET
   a_reset_quiet :
@@ -131,14 +142,89 @@ module prs_act_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || prs_seq_flush)
       prs_tbl_free_valid |-> (prs_tbl_free_bytes <= prs_act_occupancy));
 
-  // New bytes land between the oldest reserved byte and the head.
+  // Every region is whole words, so the head and the occupancy are as well.
+  a_whole_words :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (prs_act_head[4:0] == 5'd0) && (prs_act_occupancy[4:0] == 5'd0));
+
+  a_free_whole_words :
+  assert property (@(posedge clk) disable iff (!rst_n || prs_seq_flush)
+      prs_tbl_free_valid |-> (prs_tbl_free_bytes[4:0] == 5'd0));
+
+  // SCRATCHPAD WRITES
+  // The RAM has no byte enables, so every written word must lie whole inside
+  // the reserved bytes and inside its own job's region, which is B * K
+  // rounded up to whole words from the job's base. The writer takes jobs in
+  // command order. A write that takes no chunk is the spill of the last
+  // chunk taken and belongs to that chunk's job.
+  /* verilator lint_off UNUSEDSIGNAL */  // batch and K of the record only
+  wire [JI_W-1:0] record = prs_seq_act_slot ? prs_seq_job_info[JI_W+:JI_W]
+                                            : prs_seq_job_info[0+:JI_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [16:0] record_bytes = 17'(record[JI_BATCH+:4]) * 17'(record[JI_K+:16]);  // at most 65,536
+
+  logic [17:0] job_queue[$];  // slot and B * K of the jobs still to be written
+  logic [16:0] job_taken;  // bytes of the head job taken so far
+  logic [17:0] spill_job;
+  logic job_known;
+  logic [17:0] head_job;
+
+  always_comb begin
+    job_known = (job_queue.size() != 0);
+    head_job  = job_known ? job_queue[0] : '0;
+  end
+
+  wire        chunk_taken = (prs_act_wr_bytes != 6'd0);
+  wire [17:0] write_job = chunk_taken ? head_job : spill_job;
+  wire [16:0] write_job_bytes = write_job[16:0];
+  wire [16:0] write_region = {write_job_bytes[16:5] + 12'(write_job_bytes[4:0] != 5'd0), 5'd0};
+  wire [15:0] write_base = write_job[17] ? prs_act_base[16+:16] : prs_act_base[0+:16];
+  wire [15:0] word_start = {prs_act_wr_word, 5'd0};
   wire [15:0] oldest = prs_act_head - prs_act_occupancy[15:0];
-  wire [15:0] write_offset = prs_act_wr_ptr - oldest;
+  wire [15:0] reserved_offset = word_start - oldest;
+  wire [15:0] region_offset = word_start - write_base;
+  wire [15:0] pointer_offset = prs_act_wr_ptr - write_base;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_queue.delete();
+      job_taken <= 17'd0;
+      spill_job <= 18'd0;
+    end else if (prs_seq_flush) begin
+      job_queue.delete();
+      job_taken <= 17'd0;
+      spill_job <= 18'd0;
+    end else begin
+      if (chunk_taken && job_known) begin
+        spill_job <= head_job;
+        if (job_taken + 17'(prs_act_wr_bytes) == head_job[16:0]) begin
+          void'(job_queue.pop_front());
+          job_taken <= 17'd0;
+        end else begin
+          job_taken <= job_taken + 17'(prs_act_wr_bytes);
+        end
+      end
+      if (prs_act_accept) begin
+        job_queue.push_back({prs_seq_act_slot, record_bytes});
+      end
+    end
+  end
+
+  a_chunk_has_job :
+  assert property (@(posedge clk) disable iff (!rst_n || prs_seq_flush) chunk_taken |-> job_known);
+
+  // A job's bytes are taken in order from its base.
+  a_chunk_at_pointer :
+  assert property (@(posedge clk) disable iff (!rst_n || prs_seq_flush)
+      (chunk_taken && job_known) |-> ({1'b0, pointer_offset} == job_taken));
 
   a_write_reserved :
   assert property (@(posedge clk) disable iff (!rst_n || prs_seq_flush)
-      (prs_act_wr_bytes != 6'd0) |->
-      (({1'b0, write_offset} + {11'd0, prs_act_wr_bytes}) <= prs_act_occupancy));
+      prs_act_wr_grant |-> (({1'b0, reserved_offset} + WORD_BYTES) <= prs_act_occupancy));
+
+  a_write_own_region :
+  assert property (@(posedge clk) disable iff (!rst_n || prs_seq_flush)
+      prs_act_wr_grant |-> (({1'b0, region_offset} + WORD_BYTES) <= write_region));
 
   // BUFFERS
   // The buffer behind the checks holds q beats with 96 lanes and checked
@@ -179,10 +265,14 @@ endmodule
 
 bind prs_act prs_act_chk #(
     .ADDR_W   (ADDR_W),
-    .BUF_DEPTH(BUF_DEPTH)
+    .BUF_DEPTH(BUF_DEPTH),
+    .JI_W     (PRS_JI_W),
+    .JI_BATCH (PRS_JI_BATCH),
+    .JI_K     (PRS_JI_K)
 ) u_prs_act_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
+    .prs_seq_job_info      (prs_seq_job_info),
     .prs_seq_act_valid     (prs_seq_act_valid),
     .prs_act_cmd_ready     (prs_act_cmd_ready),
     .prs_seq_act_slot      (prs_seq_act_slot),
@@ -193,6 +283,8 @@ bind prs_act prs_act_chk #(
     .prs_seq_act_r_valid   (prs_seq_act_r_valid),
     .prs_seq_act_r_last    (prs_seq_act_r_last),
     .prs_act_st_valid      (prs_act_st_valid),
+    .prs_act_accept        (prs_act_accept),
+    .prs_act_base          (prs_act_base),
     .prs_act_tokens        (prs_act_tokens),
     .prs_tbl_free_valid    (prs_tbl_free_valid),
     .prs_tbl_free_bytes    (prs_tbl_free_bytes),
@@ -215,5 +307,7 @@ bind prs_act prs_act_chk #(
     .prs_act_buf_push      (prs_act_buf_push),
     .prs_act_buf_count     (prs_act_buf_count),
     .prs_act_wr_ptr        (prs_act_wr_ptr),
-    .prs_act_wr_bytes      (prs_act_wr_bytes)
+    .prs_act_wr_bytes      (prs_act_wr_bytes),
+    .prs_act_wr_word       (prs_act_wr_word),
+    .prs_act_wr_grant      (prs_act_wr_grant)
 );

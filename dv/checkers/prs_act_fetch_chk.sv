@@ -8,7 +8,11 @@ module prs_act_fetch_chk (
     input wire issue,
     input wire slot_r,
     input wire prs_act_tag_pop,
-    input wire prs_act_tag_slot
+    input wire prs_act_tag_slot,
+    input wire reserve,
+    input wire [3:0] batch_r,
+    input wire [15:0] k_r,
+    input wire [16:0] job_space_r
 );
 
   // TAGS BY SLOT
@@ -37,6 +41,15 @@ module prs_act_fetch_chk (
   assert property (@(posedge clk) disable iff (!rst_n || prs_seq_flush)
       prs_act_tag_pop |-> (open_tags[prs_act_tag_slot] != 5'd0));
 
+  // SCRATCHPAD SPACE
+  // The registered region size must be the current job's by its reservation.
+  wire [19:0] job_bytes = 20'(batch_r) * 20'(k_r);
+  wire [19:0] job_region = (job_bytes + 20'd31) & ~20'd31;
+
+  a_reserve_whole_words :
+  assert property (@(posedge clk) disable iff (!rst_n || prs_seq_flush)
+      reserve |-> ({3'd0, job_space_r} == job_region));
+
 endmodule
 
 bind prs_act_fetch prs_act_fetch_chk u_prs_act_fetch_chk (
@@ -48,5 +61,9 @@ bind prs_act_fetch prs_act_fetch_chk u_prs_act_fetch_chk (
     .issue           (issue),
     .slot_r          (slot_r),
     .prs_act_tag_pop (prs_act_tag_pop),
-    .prs_act_tag_slot(prs_act_tag_slot)
+    .prs_act_tag_slot(prs_act_tag_slot),
+    .reserve         (reserve),
+    .batch_r         (batch_r),
+    .k_r             (k_r),
+    .job_space_r     (job_space_r)
 );

@@ -247,6 +247,11 @@ module prs_tbl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       prs_tbl_free_valid |-> (prs_tbl_free_bytes != 17'd0) && (prs_tbl_free_bytes <= 17'd65536));
 
+  // The activation unit reserves whole words for every job.
+  a_free_whole_words :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prs_tbl_free_valid |-> (prs_tbl_free_bytes[4:0] == 5'd0));
+
   // HANDSHAKE
   a_command_held :
   assert property (@(posedge clk) disable iff (!rst_n)

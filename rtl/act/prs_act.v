@@ -39,9 +39,7 @@ module prs_act (
   parameter integer LANES = 96;
 
   /* verilator lint_off UNUSEDPARAM */  // shared constants, few used here
-  `undef PRS_DEFS_VH
   `include "prs_defs.vh"
-  `undef PRS_CMD_VH
   `include "prs_cmd.vh"
   /* verilator lint_on UNUSEDPARAM */
 
@@ -91,7 +89,7 @@ module prs_act (
   // INTERNAL STREAMS
   wire                   prs_act_accept;
   wire [            3:0] prs_act_accept_batch;
-  wire [           14:0] prs_act_accept_k;
+  wire [           14:0] prs_act_accept_k_minus_1;
   wire                   prs_act_tag_pop;
   wire [     ADDR_W-1:0] prs_act_tag_addr;
   wire [      LEN_W-1:0] prs_act_tag_len;
@@ -150,40 +148,40 @@ module prs_act (
       .ADDR_W   (ADDR_W),
       .BUF_DEPTH(BUF_DEPTH)
   ) u_fetch (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .prs_seq_job_info    (prs_seq_job_info),
-      .prs_seq_act_valid   (prs_seq_act_valid),
-      .prs_act_cmd_ready   (prs_act_cmd_ready),
-      .prs_seq_act_slot    (prs_seq_act_slot),
-      .prs_act_accept      (prs_act_accept),
-      .prs_act_accept_batch(prs_act_accept_batch),
-      .prs_act_accept_k    (prs_act_accept_k),
-      .prs_act_ar_valid    (prs_act_ar_valid),
-      .prs_seq_act_ar_ready(prs_seq_act_ar_ready),
-      .prs_act_ar_addr     (prs_act_ar_addr),
-      .prs_act_ar_len      (prs_act_ar_len),
-      .prs_act_tag_valid   (prs_act_tag_valid),
-      .prs_act_tag_pop     (prs_act_tag_pop),
-      .prs_act_tag_addr    (prs_act_tag_addr),
-      .prs_act_tag_len     (prs_act_tag_len),
-      .prs_act_tag_beat    (prs_act_tag_beat),
-      .prs_act_tag_token   (prs_act_tag_token),
-      .prs_act_tag_slot    (prs_act_tag_slot),
-      .prs_act_tag_pass    (prs_act_tag_pass),
-      .prs_act_tag_tlast   (prs_act_tag_tlast),
-      .prs_act_tag_jlast   (prs_act_tag_jlast),
-      .prs_act_tag_nlast   (prs_act_tag_nlast),
-      .prs_act_base        (prs_act_base),
-      .prs_act_occupancy   (prs_act_occupancy),
-      .prs_act_head        (prs_act_head),
-      .prs_tbl_free_valid  (prs_tbl_free_valid),
-      .prs_tbl_free_bytes  (prs_tbl_free_bytes),
-      .prs_act_buf_pop     (prs_act_buf_pop),
-      .prs_act_halt        (prs_act_halt),
-      .prs_seq_flush_req   (prs_seq_flush_req),
-      .prs_seq_flush       (prs_seq_flush),
-      .prs_act_idle        (prs_act_idle)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .prs_seq_job_info        (prs_seq_job_info),
+      .prs_seq_act_valid       (prs_seq_act_valid),
+      .prs_act_cmd_ready       (prs_act_cmd_ready),
+      .prs_seq_act_slot        (prs_seq_act_slot),
+      .prs_act_accept          (prs_act_accept),
+      .prs_act_accept_batch    (prs_act_accept_batch),
+      .prs_act_accept_k_minus_1(prs_act_accept_k_minus_1),
+      .prs_act_ar_valid        (prs_act_ar_valid),
+      .prs_seq_act_ar_ready    (prs_seq_act_ar_ready),
+      .prs_act_ar_addr         (prs_act_ar_addr),
+      .prs_act_ar_len          (prs_act_ar_len),
+      .prs_act_tag_valid       (prs_act_tag_valid),
+      .prs_act_tag_pop         (prs_act_tag_pop),
+      .prs_act_tag_addr        (prs_act_tag_addr),
+      .prs_act_tag_len         (prs_act_tag_len),
+      .prs_act_tag_beat        (prs_act_tag_beat),
+      .prs_act_tag_token       (prs_act_tag_token),
+      .prs_act_tag_slot        (prs_act_tag_slot),
+      .prs_act_tag_pass        (prs_act_tag_pass),
+      .prs_act_tag_tlast       (prs_act_tag_tlast),
+      .prs_act_tag_jlast       (prs_act_tag_jlast),
+      .prs_act_tag_nlast       (prs_act_tag_nlast),
+      .prs_act_base            (prs_act_base),
+      .prs_act_occupancy       (prs_act_occupancy),
+      .prs_act_head            (prs_act_head),
+      .prs_tbl_free_valid      (prs_tbl_free_valid),
+      .prs_tbl_free_bytes      (prs_tbl_free_bytes),
+      .prs_act_buf_pop         (prs_act_buf_pop),
+      .prs_act_halt            (prs_act_halt),
+      .prs_seq_flush_req       (prs_seq_flush_req),
+      .prs_seq_flush           (prs_seq_flush),
+      .prs_act_idle            (prs_act_idle)
   );
 
   // CHECKS AND ABSMAX
@@ -269,25 +267,25 @@ module prs_act (
       assign prs_act_buf_count = {1'b0, raw_count};
 
       prs_act_rbuf u_rbuf (
-          .clk                 (clk),
-          .rst_n               (rst_n),
-          .clear               (prs_seq_flush),
-          .push_valid          (prs_act_quant_valid_s3),
-          .push_data           (prs_act_data_s3),
-          .prs_act_accept      (prs_act_accept),
-          .prs_seq_act_slot    (prs_seq_act_slot),
-          .prs_act_accept_batch(prs_act_accept_batch),
-          .prs_act_accept_k    (prs_act_accept_k),
-          .room                (room),
-          .group_valid         (prs_act_group_valid),
-          .group_data          (prs_act_group_data),
-          .group_mask          (prs_act_group_mask),
-          .group_slot          (prs_act_group_slot),
-          .group_token         (prs_act_group_token),
-          .group_first         (prs_act_group_first),
-          .group_tlast         (prs_act_group_tlast),
-          .pop                 (prs_act_buf_pop),
-          .count               (raw_count)
+          .clk                     (clk),
+          .rst_n                   (rst_n),
+          .clear                   (prs_seq_flush),
+          .push_valid              (prs_act_quant_valid_s3),
+          .push_data               (prs_act_data_s3),
+          .prs_act_accept          (prs_act_accept),
+          .prs_seq_act_slot        (prs_seq_act_slot),
+          .prs_act_accept_batch    (prs_act_accept_batch),
+          .prs_act_accept_k_minus_1(prs_act_accept_k_minus_1),
+          .room                    (room),
+          .group_valid             (prs_act_group_valid),
+          .group_data              (prs_act_group_data),
+          .group_mask              (prs_act_group_mask),
+          .group_slot              (prs_act_group_slot),
+          .group_token             (prs_act_group_token),
+          .group_first             (prs_act_group_first),
+          .group_tlast             (prs_act_group_tlast),
+          .pop                     (prs_act_buf_pop),
+          .count                   (raw_count)
       );
 
       // One more stage ahead of the FIFO keeps the token's sum ahead of its
@@ -366,23 +364,23 @@ module prs_act (
   prs_act_pack #(
       .CHUNK_BYTES(VALUES)
   ) u_pack (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .prs_act_accept      (prs_act_accept),
-      .prs_seq_act_slot    (prs_seq_act_slot),
-      .prs_act_accept_batch(prs_act_accept_batch),
-      .prs_act_accept_k    (prs_act_accept_k),
-      .prs_act_chunk_valid (prs_act_chunk_valid),
-      .prs_act_chunk_ready (prs_act_chunk_ready),
-      .prs_act_chunk_data  (prs_act_chunk_data),
-      .prs_act_wr_req      (prs_act_wr_req),
-      .prs_act_wr_word     (prs_act_wr_word),
-      .prs_act_wr_data     (prs_act_wr_data),
-      .prs_act_wr_grant    (prs_act_wr_grant),
-      .prs_act_wr_ptr      (prs_act_wr_ptr),
-      .prs_act_wr_bytes    (prs_act_wr_bytes),
-      .prs_act_tokens      (prs_act_tokens),
-      .prs_seq_flush       (prs_seq_flush)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .prs_act_accept          (prs_act_accept),
+      .prs_seq_act_slot        (prs_seq_act_slot),
+      .prs_act_accept_batch    (prs_act_accept_batch),
+      .prs_act_accept_k_minus_1(prs_act_accept_k_minus_1),
+      .prs_act_chunk_valid     (prs_act_chunk_valid),
+      .prs_act_chunk_ready     (prs_act_chunk_ready),
+      .prs_act_chunk_data      (prs_act_chunk_data),
+      .prs_act_wr_req          (prs_act_wr_req),
+      .prs_act_wr_word         (prs_act_wr_word),
+      .prs_act_wr_data         (prs_act_wr_data),
+      .prs_act_wr_grant        (prs_act_wr_grant),
+      .prs_act_wr_ptr          (prs_act_wr_ptr),
+      .prs_act_wr_bytes        (prs_act_wr_bytes),
+      .prs_act_tokens          (prs_act_tokens),
+      .prs_seq_flush           (prs_seq_flush)
   );
 
   // SCRATCHPAD

@@ -38,7 +38,6 @@ module prs_act_absmax (
   parameter integer ADDR_W = 40;
 
   /* verilator lint_off UNUSEDPARAM */  // shared constants, few used here
-  `undef PRS_DEFS_VH
   `include "prs_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 

@@ -8,7 +8,7 @@ module prs_act_fetch (
     prs_seq_act_slot,
     prs_act_accept,
     prs_act_accept_batch,
-    prs_act_accept_k,
+    prs_act_accept_k_minus_1,
     prs_act_ar_valid,
     prs_seq_act_ar_ready,
     prs_act_ar_addr,
@@ -40,9 +40,7 @@ module prs_act_fetch (
   parameter integer BUF_DEPTH = 512;  // beats the buffer behind the checks can take
 
   /* verilator lint_off UNUSEDPARAM */  // shared constants, few used here
-  `undef PRS_DEFS_VH
   `include "prs_defs.vh"
-  `undef PRS_CMD_VH
   `include "prs_cmd.vh"
   /* verilator lint_on UNUSEDPARAM */
 
@@ -51,6 +49,7 @@ module prs_act_fetch (
   localparam integer LEN_W = 4;
   localparam integer NLAST_W = 6;  // values in the last beat of a token, 1..32
   localparam integer SPACE_W = 17;
+  localparam integer WORD_SHIFT = 5;  // scratchpad words of 32 bytes
   localparam integer QBUF_W = 10;
   localparam integer TAG_DEPTH = 16;
   localparam integer TAG_CNT_W = 5;
@@ -84,7 +83,7 @@ module prs_act_fetch (
   input wire prs_seq_act_slot;
   output wire prs_act_accept;
   output wire [3:0] prs_act_accept_batch;
-  output wire [14:0] prs_act_accept_k;  // K - 1 fits 15 bits
+  output wire [14:0] prs_act_accept_k_minus_1;  // K - 1 fits 15 bits
   output reg prs_act_ar_valid;
   input wire prs_seq_act_ar_ready;
   output reg [ADDR_W-1:0] prs_act_ar_addr;
@@ -120,9 +119,10 @@ module prs_act_fetch (
   reg [2*32-1:0] slot_stride_r;
   reg [2*5-1:0] slot_k_low_r;
 
-  assign prs_act_accept       = prs_seq_act_valid && prs_act_cmd_ready;
-  assign prs_act_accept_batch = record[PRS_JI_BATCH+:4];
-  assign prs_act_accept_k     = record[PRS_JI_K+:15];
+  assign prs_act_accept           = prs_seq_act_valid && prs_act_cmd_ready;
+  assign prs_act_accept_batch     = record[PRS_JI_BATCH+:4];
+  // Taken from the low 15 bits of K, which wrap to 32,767 for K = 32,768.
+  assign prs_act_accept_k_minus_1 = record[PRS_JI_K+:15] - 15'd1;
 
   // JOB STATE
   reg [1:0] state;
@@ -139,6 +139,7 @@ module prs_act_fetch (
   reg pass_r;
   reg reserved_r;
   reg [SPACE_W-1:0] job_bytes_r;
+  reg [SPACE_W-1:0] job_space_r;  // job_bytes_r rounded up to whole words
   reg space_fit_r;
   reg [QBUF_W-1:0] qbuf_used_r;
 
@@ -288,12 +289,21 @@ module prs_act_fetch (
   // the command even though its space is reserved later.
   wire reserve = issue && need_space;
 
+  // Every job takes whole words, because the writer has no byte enables and
+  // fills the rest of a job's last word with stale bytes. The occupancy is
+  // then whole words too, so the fit test can keep the exact byte count.
+  // The rounded size is registered, which is in time because a job issues a
+  // first-pass burst before its reservation.
+  wire [SPACE_W-WORD_SHIFT-1:0] job_words = job_bytes_r[SPACE_W-1:WORD_SHIFT] +
+      {{(SPACE_W - WORD_SHIFT - 1) {1'b0}}, (job_bytes_r[WORD_SHIFT-1:0] != {WORD_SHIFT{1'b0}})};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prs_act_base      <= 32'd0;
       prs_act_head      <= 16'd0;
       prs_act_occupancy <= {SPACE_W{1'b0}};
       job_bytes_r       <= {SPACE_W{1'b0}};
+      job_space_r       <= {SPACE_W{1'b0}};
       space_fit_r       <= 1'b0;
     end else if (prs_seq_flush) begin
       prs_act_base      <= 32'd0;
@@ -307,11 +317,12 @@ module prs_act_fetch (
       if (state == ST_SETUP) begin
         job_bytes_r <= batch_r * k_r;
       end
+      job_space_r <= {job_words, {WORD_SHIFT{1'b0}}};
       space_fit_r <= ({1'b0, prs_act_occupancy} + {1'b0, job_bytes_r}) <= {1'b0, SPAD_BYTES};
       if (reserve) begin
-        prs_act_head <= prs_act_head + job_bytes_r[15:0];
+        prs_act_head <= prs_act_head + job_space_r[15:0];
       end
-      prs_act_occupancy <= prs_act_occupancy + (reserve ? job_bytes_r : {SPACE_W{1'b0}}) -
+      prs_act_occupancy <= prs_act_occupancy + (reserve ? job_space_r : {SPACE_W{1'b0}}) -
                            (prs_tbl_free_valid ? prs_tbl_free_bytes : {SPACE_W{1'b0}});
     end
   end

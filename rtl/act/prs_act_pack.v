@@ -7,7 +7,7 @@ module prs_act_pack #(
     input  wire                     prs_act_accept,
     input  wire                     prs_seq_act_slot,
     input  wire [              3:0] prs_act_accept_batch,
-    input  wire [             14:0] prs_act_accept_k,
+    input  wire [             14:0] prs_act_accept_k_minus_1,
     input  wire                     prs_act_chunk_valid,
     output wire                     prs_act_chunk_ready,
     input  wire [8*CHUNK_BYTES-1:0] prs_act_chunk_data,
@@ -52,7 +52,7 @@ module prs_act_pack #(
       .clear    (prs_seq_flush),
       .in_valid (prs_act_accept),
       .in_ready (job_in_ready),
-      .in_data  ({prs_seq_act_slot, prs_act_accept_batch, prs_act_accept_k - 15'd1}),
+      .in_data  ({prs_seq_act_slot, prs_act_accept_batch, prs_act_accept_k_minus_1}),
       .out_valid(job_valid),
       .out_ready(job_ready),
       .out_data (job_data),
@@ -67,18 +67,21 @@ module prs_act_pack #(
 
   // WRITER STATE
   reg [15:0] wr_ptr;  // next byte of the ring
-  reg [WORD_W-1:0] fill;  // word being filled, may hold the previous job's bytes
+  reg [WORD_W-1:0] fill;  // word being filled, stale past its last chunk
   reg [BEAT_W-1:0] beat;
   reg [TOKEN_W-1:0] token;
   reg pending;  // token tail still to be written
   reg pending_slot;
+  reg pending_job_end;
 
   wire [4:0] offset = wr_ptr[4:0];
   wire token_end = (beat == last_beat);
   wire [5:0] chunk_bytes = token_end ? last_bytes : FULL_BYTES;
   wire [6:0] fill_end = {2'b00, offset} + {1'b0, chunk_bytes};
   wire word_full = fill_end[5] || fill_end[6];
+  wire spill = word_full && (fill_end != 7'd32);
   wire job_end = token_end && ({1'b0, token} == job_batch - 1'b1);
+  wire [15:0] next_word_ptr = {wr_ptr[15:5] + 11'd1, 5'd0};
 
   // ROTATE AND MERGE
   // The chunk is turned by the offset modulo its size and repeated across the
@@ -130,30 +133,39 @@ module prs_act_pack #(
                     (pending && prs_act_wr_grant);
   wire done_slot = pending ? pending_slot : job_slot;
 
+  // The next job starts on a new word, as the read issue reserved whole words
+  // for this one. After a spill the pointer moves on once the spill is written.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_ptr         <= 16'd0;
-      beat           <= {BEAT_W{1'b0}};
-      token          <= {TOKEN_W{1'b0}};
-      pending        <= 1'b0;
-      pending_slot   <= 1'b0;
-      prs_act_tokens <= 8'd0;
+      wr_ptr          <= 16'd0;
+      beat            <= {BEAT_W{1'b0}};
+      token           <= {TOKEN_W{1'b0}};
+      pending         <= 1'b0;
+      pending_slot    <= 1'b0;
+      pending_job_end <= 1'b0;
+      prs_act_tokens  <= 8'd0;
     end else if (prs_seq_flush) begin
-      wr_ptr         <= 16'd0;
-      beat           <= {BEAT_W{1'b0}};
-      token          <= {TOKEN_W{1'b0}};
-      pending        <= 1'b0;
-      pending_slot   <= 1'b0;
-      prs_act_tokens <= 8'd0;
+      wr_ptr          <= 16'd0;
+      beat            <= {BEAT_W{1'b0}};
+      token           <= {TOKEN_W{1'b0}};
+      pending         <= 1'b0;
+      pending_slot    <= 1'b0;
+      pending_job_end <= 1'b0;
+      prs_act_tokens  <= 8'd0;
     end else begin
       if (consume) begin
-        wr_ptr <= wr_ptr + {10'd0, chunk_bytes};
+        if (job_end && !spill) begin
+          wr_ptr <= next_word_ptr;
+        end else begin
+          wr_ptr <= wr_ptr + {10'd0, chunk_bytes};
+        end
         if (token_end) begin
           beat  <= {BEAT_W{1'b0}};
           token <= job_end ? {TOKEN_W{1'b0}} : token + 1'b1;
-          if (word_full && (fill_end != 7'd32)) begin
-            pending      <= 1'b1;
-            pending_slot <= job_slot;
+          if (spill) begin
+            pending         <= 1'b1;
+            pending_slot    <= job_slot;
+            pending_job_end <= job_end;
           end
         end else begin
           beat <= beat + 1'b1;
@@ -161,6 +173,9 @@ module prs_act_pack #(
       end
       if (pending && prs_act_wr_grant) begin
         pending <= 1'b0;
+        if (pending_job_end) begin
+          wr_ptr <= next_word_ptr;
+        end
       end
       if (prs_act_accept) begin
         prs_act_tokens[prs_seq_act_slot*COUNT_W+:COUNT_W] <= {COUNT_W{1'b0}};

@@ -17,9 +17,12 @@ module prs_act_qbuf #(
   localparam integer BANK_ADDR_W = 8;
   localparam integer PTR_W = BANK_ADDR_W + 1;
   localparam integer COUNT_W = 10;
-  localparam integer PREFETCH_DEPTH = 4;
+  // A read issues while the prefetch entries and the read in flight number
+  // at most two, which keeps one read a cycle, so three entries suffice.
+  localparam integer PREFETCH_ROOM_INT = 2;
+  localparam integer PREFETCH_DEPTH = PREFETCH_ROOM_INT + 1;
   localparam integer PREFETCH_CNT_W = 3;
-  localparam [PREFETCH_CNT_W-1:0] PREFETCH_ROOM = 3'd2;
+  localparam [PREFETCH_CNT_W-1:0] PREFETCH_ROOM = PREFETCH_ROOM_INT[PREFETCH_CNT_W-1:0];
 
   reg [PTR_W-1:0] wr_ptr;
   reg [PTR_W-1:0] rd_ptr;

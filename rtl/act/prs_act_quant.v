@@ -22,7 +22,6 @@ module prs_act_quant (
   parameter integer VALUES = 32;  // 32 or 8
 
   /* verilator lint_off UNUSEDPARAM */  // shared constants, few used here
-  `undef PRS_DEFS_VH
   `include "prs_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 

@@ -325,20 +325,6 @@ module prs_tbl #(
     end
   end
 
-  // FREE COUNT
-  // The byte count is set when the job's last read issues. Its pulse leaves
-  // thirteen cycles later, and the next job needs at least 32 cycles to reach
-  // its own last read, so one register serves the whole pipeline.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prs_tbl_free_bytes <= {SP_BYTES_W{1'b0}};
-    end else if (prs_seq_flush) begin
-      prs_tbl_free_bytes <= {SP_BYTES_W{1'b0}};
-    end else if (prs_tbl_issue_s0 && prs_tbl_tile_end_s0 && prs_tbl_job_last_s0) begin
-      prs_tbl_free_bytes <= prs_tbl_next_offset_s0;
-    end
-  end
-
   // READ REQUEST
   reg               prs_tbl_valid_s1;
   reg [COUNT_W-1:0] prs_tbl_count_s1;
@@ -376,6 +362,27 @@ module prs_tbl #(
         prs_tbl_lane_s1    <= {prs_tbl_chunk_s0, {(LANE_W - CHUNK_IDX_W) {1'b0}}};
         prs_tbl_rep_s1     <= prs_tbl_packed_s0 && !QUARTERED;
       end
+    end
+  end
+
+  // FREE COUNT
+  // The byte count is set when the job's last read issues. Its pulse leaves
+  // thirteen cycles later, and the next job needs at least 32 cycles to reach
+  // its own last read, so one register serves the whole pipeline. The count
+  // is rounded up to whole words in the next cycle, because the activation
+  // unit reserves whole words for each job.
+  wire [SP_BYTES_W-6:0] prs_tbl_free_words = prs_tbl_free_bytes[SP_BYTES_W-1:5] +
+      {{(SP_BYTES_W - 6) {1'b0}}, (prs_tbl_free_bytes[4:0] != 5'd0)};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prs_tbl_free_bytes <= {SP_BYTES_W{1'b0}};
+    end else if (prs_seq_flush) begin
+      prs_tbl_free_bytes <= {SP_BYTES_W{1'b0}};
+    end else if (prs_tbl_issue_s0 && prs_tbl_tile_end_s0 && prs_tbl_job_last_s0) begin
+      prs_tbl_free_bytes <= prs_tbl_next_offset_s0;
+    end else if (prs_tbl_free_s1) begin
+      prs_tbl_free_bytes <= {prs_tbl_free_words, 5'b00000};
     end
   end
 

@@ -59,6 +59,7 @@ class Job:
         self.read_offset = 0
         self.reads_open = 0
         self.accept_cycle = None
+        self.hold_for = None  # job whose tokens must all be written before this job is read
 
     def record(self):
         value = self.batch << JI_BATCH
@@ -149,6 +150,10 @@ class Env:
 
     def tokens_of(self, slot):
         return (int(self.dut.prs_act_tokens.value) >> (4 * slot)) & 0xF
+
+    def written(self, job):
+        return (job in self.active and self.cycle > job.accept_cycle
+                and self.tokens_of(job.slot) == job.batch)
 
     # ONE CYCLE
     # Everything is sampled and driven at the drive point, so a handshake
@@ -303,6 +308,8 @@ class Env:
                 # the count is cleared at the accepting edge, one cycle on
                 if job.accept_cycle == self.cycle:
                     break
+                if job.hold_for is not None and not self.written(job.hold_for):
+                    break
                 if self.tokens_of(job.slot) > job.read_token:
                     target = job
                 break
@@ -310,6 +317,8 @@ class Env:
             job = target
             if job.base is None:
                 job.base = (int(dut.prs_act_base.value) >> (16 * job.slot)) & 0xFFFF
+                if job.base % 32:
+                    self.fail(f"job k={job.k} batch={job.batch} placed at {job.base:#x}, not on a word")
             addr = (job.base + job.read_token * job.k + job.read_offset) % SPAD_BYTES
             length = min(32, job.k - job.read_offset)
             dut.prs_tbl_sp_rd_valid.value = 1
@@ -343,8 +352,9 @@ class Env:
                 self.fail(f"absmax token {token}: {seen_absmax:#06x} != {expect_absmax:#06x}")
             if seen_tsum != expect_sum & 0xFFFFFF:
                 self.fail(f"tsum token {token}: {seen_tsum:#x} != {expect_sum & 0xFFFFFF:#x}")
+        # a job's region is rounded up to whole scratchpad words
         dut.prs_tbl_free_valid.value = 1
-        dut.prs_tbl_free_bytes.value = job.batch * job.k
+        dut.prs_tbl_free_bytes.value = (job.batch * job.k + 31) // 32 * 32
         self.active.pop(0)
         self.slots[job.slot] = None
         self.finished.append(job)
@@ -580,3 +590,32 @@ async def test_slverr_second_pass(dut):
     env.slverr_second.add(bad_beat)
     await run(env, [Job([random_token(rng, 256)], address(rng)), job,
                     Job([random_token(rng, 256)], address(rng))])
+
+
+@cocotb.test()
+async def test_job_end_word(dut):
+    """A job of B * K = 65,536 behind one that ended inside a word, read only once it is all written.
+
+    The array reads a job's first token again for every later tile, so the
+    bytes must still hold after the job's last word is written.
+    """
+    env = await start(dut, 12)
+    rng = random.Random(12)
+    full = Job([random_token(rng, 32768) for _ in range(2)], address(rng))
+    full.hold_for = full
+    await run(env, [Job([random_token(rng, 144)], address(rng)), full])
+
+
+@cocotb.test()
+async def test_ring_exactly_full(dut):
+    """Two jobs whose B * K sum to 65,536 behind one that ended inside a word.
+
+    The older job is read only after the younger one is written, whose last
+    word lands next to the older job's first bytes.
+    """
+    env = await start(dut, 13)
+    rng = random.Random(13)
+    older = Job([random_token(rng, 224)], address(rng))
+    younger = Job([random_token(rng, 8164) for _ in range(8)], address(rng))
+    older.hold_for = younger
+    await run(env, [Job([random_token(rng, 144)], address(rng)), older, younger])

@@ -15,6 +15,7 @@ BUILD_R = int(os.environ.get("BUILD_R", "0"))
 QUARTERS = 96 // LANES
 SPAD_BYTES = 65536
 READ_LATENCY = 2
+WORD_BYTES = 32
 CLOCK_PS = 2000
 
 
@@ -39,6 +40,11 @@ def random_q(rng, k, zero_rate=0.1):
         else:
             values.append(rng.randint(-127, 127))
     return values
+
+
+def region(job):
+    """Bytes the activation unit reserves for a job, B * K rounded up to whole words."""
+    return (job.batch * job.k + WORD_BYTES - 1) // WORD_BYTES * WORD_BYTES
 
 
 def random_job(rng, k, batch, n):
@@ -186,6 +192,9 @@ class Bench:
         if count == 0 or self.freed + count > self.written:
             self.fail(f"free of {count} bytes with {self.written - self.freed} written and held")
             return
+        if self.started and count != region(self.started[0]):
+            self.fail(f"free of {count} bytes for job {self.started[0].name}, whose region is "
+                      f"{region(self.started[0])} bytes")
         # Freed bytes are reused at once, so a later read of them sees other data.
         start = self.base + self.freed
         junk = self.rng.randbytes(count)
@@ -194,7 +203,7 @@ class Bench:
         self.freed += count
         while self.started:
             job = self.started[0]
-            if self.freed < job.start + job.batch * job.k:
+            if self.freed < job.start + region(job):
                 break
             if job.passes_left:
                 self.fail(f"job {job.name} freed with {job.passes_left} passes left")
@@ -275,7 +284,7 @@ class Bench:
         self.slots[job.slot] = job
         job.start = self.reserved
         job.base = (self.base + self.reserved) % SPAD_BYTES
-        self.reserved += job.batch * job.k
+        self.reserved += region(job)
         job.token_due = self.cycle + self.rng.randint(*self.token_delay)
         job.passes_left = len(job.tiles) * job.batch * QUARTERS
         self.records[job.slot] = job.record()
@@ -300,6 +309,8 @@ class Bench:
             for offset, value in enumerate(data):
                 self.mem[(job.base + written * job.k + offset) % SPAD_BYTES] = value
             self.written += job.k
+            if written + 1 == job.batch:
+                self.written += region(job) - job.batch * job.k
             self.tokens[job.slot] = written + 1
             job.token_due = self.cycle + self.rng.randint(*self.token_delay)
             self.dut.prs_act_tokens.value = self.tokens[0] | (self.tokens[1] << 4)
