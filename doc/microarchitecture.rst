@@ -404,11 +404,21 @@ Scratchpad
 The activation unit writes a job's quantized tokens into the 64 KiB
 scratchpad ring from the job's base (``prs_act_base``, one 16-bit byte
 address per job slot). Token t takes the K bytes from base + t * K in element
-order, and addresses wrap at 65,536. ``prs_act_tokens`` counts the complete
-tokens of each slot, and the table builder starts a pass of token t only when
-that count is above t. After the last pass of the job's last tile the builder
-frees B * K bytes with one ``prs_tbl_free_*`` pulse, and the activation unit
-then reuses them.
+order, and addresses wrap at 65,536. A job's region is B * K rounded up to
+whole 32-byte words, and the next job's base is the end of that region, so
+every base is a multiple of 32. ``prs_act_tokens`` counts the complete tokens
+of each slot, and the table builder starts a pass of token t only when that
+count is above t. After the last pass of the job's last tile the builder
+frees the job's region, B * K rounded up to whole words, with one
+``prs_tbl_free_*`` pulse, and the activation unit then reuses it.
+
+The rounding is needed because the scratchpad RAM has no byte enables. The
+writer's last word of a job holds stale bytes past the job's end, and they
+must not land on another job's bytes. Since every region is whole words, the
+occupancy is too, and a job fits when its exact B * K fits. A job of
+B * K = 65,536 therefore still fits an empty ring. Two jobs whose B * K sum
+to at most 65,536 but whose rounded regions do not (200 and 65,336, say)
+wait for each other.
 
 Activation unit
 ~~~~~~~~~~~~~~~
@@ -462,8 +472,11 @@ address, which arrives late in the cycle.
 
 The writer packs the q groups into 32-byte words of the scratchpad ring. A
 group is rotated by the write offset modulo its size and repeated across the
-word, so a byte merge places it at any offset. A token's last bytes are
-written at once, so its count rises only when the token is complete.
+word, so a byte merge places it at any offset. Every write covers a whole
+word, and the bytes past the last group come from the word being filled, not
+from the RAM. A token's last bytes are written at once, so its count rises
+only when the token is complete. At the end of a job the write pointer moves
+to the next word, after the spill of the last group when there is one.
 
 The scratchpad is eight word-interleaved banks of 256 words. A read at any
 byte address takes the addressed word and the one after it, which is in the
@@ -474,7 +487,9 @@ win a bank conflict and the writer waits.
 The RAM read data is valid only in the cycle after its read, and every
 reader in the unit takes it in that cycle:
 
-- the q buffer pushes each read entry into a four-entry prefetch FIFO;
+- the q buffer pushes each read entry into a three-entry prefetch FIFO, and
+  a read issues while the FIFO and the read in flight hold at most two
+  entries;
 - the beat buffer reads each half through ``prs_ram_sp_keep`` and takes the
   second group of a half from the held word on any later cycle;
 - the scratchpad aligns the two words it read and registers the result,

@@ -57,7 +57,11 @@ Test plan
      - ``test_activation_corners``, ``test_activation_directed``,
        ``test_quantize_buffer_full`` (quantize reads outstanding past the room
        of the activation unit's buffer, with the data port paced), and the
-       activation unit's ``test_tie_case`` and ``test_absmax_range``
+       activation unit's ``test_tie_case``, ``test_absmax_range``,
+       ``test_job_end_word`` (a job of B * K = 65,536 placed after a job that
+       ended inside a word, read only once it is all written) and
+       ``test_ring_exactly_full`` (two jobs whose B * K sum to 65,536 after
+       such a job, the older read only once the younger is written)
    * - Registers
      - ``test_registers``, ``test_registers_same_cycle``,
        ``test_irq_clear_meets_set``, ``test_resume_not_halted``,
