@@ -1,5 +1,8 @@
 // Bound checker of the dequantize and write-back unit.
 module prs_dq_chk #(
+    parameter integer BUILD_R = 0,
+    parameter integer SPANS   = 3,
+    parameter integer FP_W    = 37,
     parameter integer ADDR_W  = 40,
     parameter integer CREDITS = 16,
     parameter integer DEPTH   = 256,
@@ -36,7 +39,9 @@ module prs_dq_chk #(
     input wire              pair_rd,
     input wire              pair_wr,
     input wire              pair_hazard,
-    input wire              pair_prefetch,
+    input wire              pair_need,
+    input wire              pair_straddle,
+    input wire              pair_hit,
     input wire              f0_fire,
     input wire              f0_end,
     input wire              ret_due,
@@ -50,8 +55,34 @@ module prs_dq_chk #(
     input wire [       1:0] bq_stage_count,
     input wire              bq_rd_pending,
     input wire [ CNT_W-1:0] bq_ram_count,
-    input wire [       2:0] bq_head_count
+    input wire [       2:0] bq_head_count,
+    input wire              chain_in_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire              chain_in_resume,      // read with one span per cycle
+    input wire [19+SPANS:0] chain_in_ctrl,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [  FP_W-1:0] chain_sum_in,
+    input wire [  FP_W-1:0] chain_err_in,
+    input wire [  FP_W-1:0] chain_term,
+    input wire [  FP_W-1:0] chain_sum_out,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire              chain_out_valid,      // read with one span per cycle
+    input wire [19+SPANS:0] chain_out_ctrl,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire              obuf_data_in,
+    input wire              obuf_gather_valid,
+    input wire              res_valid,
+    input wire              res_end,
+    input wire              res_half,
+    input wire [       7:0] res_row,
+    input wire [ SPANS-1:0] res_mask,
+    input wire [       8:0] half_rows_0,
+    input wire [       8:0] half_rows_1
 );
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "prs_dq_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   // RESET
   // Time zero is skipped by every property, because the random initial state
@@ -193,6 +224,12 @@ module prs_dq_chk #(
   a_pair_read_clean :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) pair_rd |-> !pair_hazard);
 
+  // A straddling op takes its lower rows from the held pair word, so that
+  // word must be the one read or hit by the op before it.
+  a_straddle_held :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      (pair_need && pair_straddle) |-> pair_hit);
+
   // SPAN RETURNS AND RESULT ORDER
   // A returning span owns its load slot, and a pass's end op loads only after
   // every span of the pass has returned.
@@ -201,6 +238,49 @@ module prs_dq_chk #(
 
   a_end_after_returns :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) (f0_fire && f0_end) |-> !ret_busy);
+
+  // STEP LATENCY
+  // Step 0 adds its span to a (+0, +0) pair exactly, so its sum comes out
+  // unchanged one step latency later. With one span per cycle a returning
+  // span meets the previous span of its row at the chain output.
+  localparam integer STEP_LAT = (BUILD_R != 0) ? PRS_DQ_STEP_LAT_R : PRS_DQ_STEP_LAT_D;
+  localparam integer CTRL_FINAL = 6;  // control fields of prs_dq_fp
+  localparam integer CTRL_TOKEN = 8;
+  localparam integer CTRL_ROW = 11;
+
+  wire step_from_zero = chain_in_valid && (chain_sum_in == '0) && (chain_err_in == '0) &&
+      (chain_term[PRS_DQ_SIG_W-1:0] != {PRS_DQ_SIG_W{1'b0}});
+
+  reg [STEP_LAT-1:0] step_check;
+  reg [FP_W-1:0] step_expect[0:STEP_LAT-1];
+  integer stage;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_check <= '0;
+    end else begin
+      step_check <= {step_check[STEP_LAT-2:0], step_from_zero};
+    end
+  end
+
+  always @(posedge clk) begin
+    step_expect[0] <= chain_term;
+    for (stage = 1; stage < STEP_LAT; stage = stage + 1) begin
+      step_expect[stage] <= step_expect[stage-1];
+    end
+  end
+
+  a_step_latency :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      step_check[STEP_LAT-1] |-> (chain_sum_out == step_expect[STEP_LAT-1]));
+
+  if (SPANS == 1) begin : g_return_check
+    a_return_meets_step :
+    assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+        (chain_in_valid && chain_in_resume) |-> chain_out_valid && !chain_out_ctrl[CTRL_FINAL] &&
+        (chain_out_ctrl[CTRL_ROW+:8] == chain_in_ctrl[CTRL_ROW+:8]) &&
+        (chain_out_ctrl[CTRL_TOKEN+:3] == chain_in_ctrl[CTRL_TOKEN+:3]));
+  end
 
   a_one_result_path :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) !(row_result && group_result));
@@ -212,6 +292,50 @@ module prs_dq_chk #(
   // no other read may be granted until the beat is taken
   a_high_word_kept :
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) (beat_held && !w_fire) |-> !obuf_rd_grant);
+
+  // OUTPUT BUFFER GATHER
+  // The gathered word is not cleared when a pass starts, and a result whose
+  // lanes cross a word while nothing is gathered would lose its lower lanes.
+  // Both are safe only while every pass puts out its rows in order from row
+  // 0 with no gap, up to the row count of its block, so stale rows sit where
+  // the write strobes exclude them.
+  reg [8:0] obuf_next_row;
+  reg [8:0] mask_rows;
+  integer lane;
+
+  always @(*) begin
+    mask_rows = 9'd0;
+    for (lane = 0; lane < SPANS; lane = lane + 1) begin
+      mask_rows = mask_rows + {8'd0, res_mask[lane]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      obuf_next_row <= 9'd0;
+    end else if (prs_seq_flush || (res_valid && res_end)) begin
+      obuf_next_row <= 9'd0;
+    end else if (obuf_data_in) begin
+      obuf_next_row <= {1'b0, res_row} + mask_rows;
+    end
+  end
+
+  a_obuf_first_row :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      (obuf_data_in && !obuf_gather_valid) |-> (res_row == 8'd0));
+
+  a_obuf_lanes_low :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      obuf_data_in |-> res_mask[0] && ((res_mask & (res_mask + 1'b1)) == '0));
+
+  a_obuf_rows_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      obuf_data_in |-> ({1'b0, res_row} == obuf_next_row));
+
+  a_obuf_rows_whole :
+  assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      (res_valid && res_end && obuf_next_row != 9'd0) |->
+      (obuf_next_row == (res_half ? half_rows_1 : half_rows_0)));
 
   // BUNDLE QUEUE
   // Every bundle is in exactly one place: the stage, the RAM, the read
@@ -231,21 +355,23 @@ module prs_dq_chk #(
 
   // COVER
   c_bq_backlog :
-  cover property (@(posedge clk) bq_ram_write && bq_ram_count != 0);
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) bq_ram_write && bq_ram_count != 0);
   c_error_response :
-  cover property (@(posedge clk) prs_seq_dq_b_valid && outstanding > 5'd1);
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0)
+      prs_seq_dq_b_valid && outstanding > 5'd1);
   c_pair_stall :
-  cover property (@(posedge clk) pair_hazard);
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) pair_hazard);
   c_span_return :
-  cover property (@(posedge clk) ret_due);
-  c_pair_prefetch :
-  cover property (@(posedge clk) pair_prefetch && pair_rd);
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) ret_due);
   c_spread_op :
-  cover property (@(posedge clk) op_fire && op_spread);
+  cover property (@(posedge clk) disable iff (!rst_n || $time == 0) op_fire && op_spread);
 
 endmodule
 
 bind prs_dq prs_dq_chk #(
+    .BUILD_R(BUILD_R),
+    .SPANS  (SPANS),
+    .FP_W   (PRS_DQ_FP_W),
     .ADDR_W (ADDR_W),
     .CREDITS(PRS_DQ_CREDITS),
     .DEPTH  (BUNDLE_DEPTH),
@@ -282,7 +408,9 @@ bind prs_dq prs_dq_chk #(
     .pair_rd            (u_fp.u_issue.pair_rd),
     .pair_wr            (u_fp.u_issue.pair_wr),
     .pair_hazard        (u_fp.u_issue.read_hazard),
-    .pair_prefetch      (u_fp.u_issue.prefetch),
+    .pair_need          (u_fp.u_issue.pair_need),
+    .pair_straddle      (u_fp.u_issue.straddle),
+    .pair_hit           (u_fp.u_issue.pair_hit),
     .f0_fire            (u_fp.u_issue.f0_fire),
     .f0_end             (u_fp.u_issue.f0_end),
     .ret_due            (u_fp.u_issue.ret_due),
@@ -296,6 +424,24 @@ bind prs_dq prs_dq_chk #(
     .bq_stage_count     (u_bundles.stage_count),
     .bq_rd_pending      (u_bundles.rd_pending),
     .bq_ram_count       (u_bundles.ram_count),
-    .bq_head_count      (u_bundles.head_count)
+    .bq_head_count      (u_bundles.head_count),
+    .chain_in_valid     (u_fp.u_chain.in_valid),
+    .chain_in_resume    (u_fp.u_chain.in_resume),
+    .chain_in_ctrl      (u_fp.u_chain.in_ctrl),
+    .chain_sum_in       (u_fp.u_chain.step_sum_in[0]),
+    .chain_err_in       (u_fp.u_chain.step_err_in[0]),
+    .chain_term         (u_fp.u_chain.step_term[0]),
+    .chain_sum_out      (u_fp.u_chain.step_sum_out[0]),
+    .chain_out_valid    (u_fp.u_chain.out_valid),
+    .chain_out_ctrl     (u_fp.u_chain.out_ctrl),
+    .obuf_data_in       (u_obuf.data_in),
+    .obuf_gather_valid  (u_obuf.gather_valid),
+    .res_valid          (res_valid),
+    .res_end            (res_end),
+    .res_half           (res_half),
+    .res_row            (res_row),
+    .res_mask           (res_mask),
+    .half_rows_0        (half_rows[0]),
+    .half_rows_1        (half_rows[1])
 );
 

@@ -46,6 +46,7 @@ module prs_dq #(
   /* verilator lint_off UNUSEDPARAM */
   `include "prs_defs.vh"
   `include "prs_cmd.vh"
+  `include "prs_dq_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer ACC_W = (BUILD_R != 0) ? PRS_ACC_W_R : PRS_ACC_W_D;
@@ -63,7 +64,7 @@ module prs_dq #(
   input wire prs_seq_tc_dq_valid;
   output wire prs_dq_tc_ready;
   input wire [PRS_TC_W-1:0] prs_seq_tc_dq;
-  input wire [2*8*16-1:0] prs_act_absmax;
+  input wire [2*PRS_MAX_BATCH*PRS_DQ_BF16_W-1:0] prs_act_absmax;
   // scale beats
   input wire prs_dec_sc_valid;
   output wire prs_dq_sc_ready;
@@ -87,7 +88,7 @@ module prs_dq #(
   output wire prs_dq_w_valid;
   input wire prs_seq_dq_w_ready;
   output wire [PRS_BEAT_W-1:0] prs_dq_w_data;
-  output wire [63:0] prs_dq_w_strb;
+  output wire [PRS_BEAT_BYTES-1:0] prs_dq_w_strb;
   output wire prs_dq_w_last;
   input wire prs_seq_dq_b_valid;
   input wire [1:0] prs_seq_dq_b_resp;
@@ -142,20 +143,14 @@ module prs_dq #(
   genvar e;
   generate
     for (e = 0; e < TC_SLOTS; e = e + 1) begin : g_tc_entry
-      wire entry_clk;
-      reg [PRS_TC_W-1:0] entry;
-
-      prs_clk_gate u_gate (
+      prs_gated_reg #(
+          .WIDTH(PRS_TC_W)
+      ) u_entry (
           .clk (clk),
-          .en  (prs_dq_tc_ready & (tc_wr_ptr[1:0] == e)),
-          .gclk(entry_clk)
+          .load(prs_dq_tc_ready & (tc_wr_ptr[1:0] == e)),
+          .d   (prs_seq_tc_dq),
+          .q   (tc_ring[e])
       );
-
-      always @(posedge entry_clk) begin
-        entry <= prs_seq_tc_dq;
-      end
-
-      assign tc_ring[e] = entry;
     end
   endgenerate
 
@@ -163,14 +158,14 @@ module prs_dq #(
   // Two beats are held, so a beat can be taken in every cycle.
   wire sc_valid;
   wire [1:0] sc_count;
-  wire [511:0] sc_data;
+  wire [PRS_BEAT_W-1:0] sc_data;
   wire sc_pop;
 
   assign prs_dq_sc_ready = running & (sc_count != 2'd2);
   wire sc_push = prs_dec_sc_valid & prs_dq_sc_ready;
 
   prs_gated_fifo #(
-      .WIDTH  (512),
+      .WIDTH  (PRS_BEAT_W),
       .DEPTH  (2),
       .COUNT_W(2),
       .PRELOAD(1)
@@ -476,7 +471,7 @@ module prs_dq #(
   wire ob_rd_en;
   wire [7:0] ob_rd_addr;
   wire ob_rd_grant;
-  wire [255:0] ob_rd_data;
+  wire [PRS_DQ_OBUF_W-1:0] ob_rd_data;
 
   prs_dq_obuf #(
       .SPANS(SPANS)

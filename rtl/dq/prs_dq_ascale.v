@@ -1,12 +1,23 @@
 // Activation scale RNE_24(absmax * RNE_24(1 / 127)) as an internal float.
 module prs_dq_ascale (
-    input  wire        clk,
-    input  wire [14:0] absmax,  // BF16 without its sign, which is always clear
-    output wire [36:0] scale
+    clk,
+    absmax,
+    scale
 );
 
-  localparam integer SIG_W = 24;
-  localparam integer EXP_W = 12;
+  /* verilator lint_off UNUSEDPARAM */
+  `include "prs_dq_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer SIG_W = PRS_DQ_SIG_W;
+  localparam integer EXP_W = PRS_DQ_EXP_W;
+  localparam integer FP_W = PRS_DQ_FP_W;
+
+  // PORTS
+  input wire clk;
+  input wire [14:0] absmax;  // BF16 without its sign, which is always clear
+  output wire [FP_W-1:0] scale;
+
   // RNE_24(1 / 127) is 0x810204 * 2^-30, whose significand has bits 23, 16, 9 and 2 set.
   localparam [EXP_W-1:0] EXP_OFFSET = 12'd134;  // BF16 bias plus 7
 
@@ -34,7 +45,7 @@ module prs_dq_ascale (
   wire [SIG_W:0] rounded = {1'b0, kept} + {{SIG_W{1'b0}}, increment};
   wire [EXP_W-1:0] exp_norm = exp_s1 + {{(EXP_W - 1) {1'b0}}, high};
 
-  reg [36:0] scale_s2;
+  reg [FP_W-1:0] scale_s2;
 
   always @(posedge clk) begin
     if (zero_s1) begin

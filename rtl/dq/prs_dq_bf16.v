@@ -1,12 +1,23 @@
 // Round an internal float to BF16, with gradual underflow and overflow to infinity.
 module prs_dq_bf16 (
-    input  wire        clk,
-    input  wire [36:0] value,
-    output wire [15:0] bf16
+    clk,
+    value,
+    bf16
 );
 
-  localparam integer SIG_W = 24;
-  localparam integer EXP_W = 12;
+  /* verilator lint_off UNUSEDPARAM */
+  `include "prs_dq_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer SIG_W = PRS_DQ_SIG_W;
+  localparam integer EXP_W = PRS_DQ_EXP_W;
+  localparam integer FP_W = PRS_DQ_FP_W;
+
+  // PORTS
+  input wire clk;
+  input wire [FP_W-1:0] value;
+  output wire [PRS_DQ_BF16_W-1:0] bf16;
+
   localparam [EXP_W-1:0] BF16_BIAS = 12'd127;
   localparam [EXP_W-1:0] EXP_MAX = 12'd255;
   localparam [EXP_W-1:0] SUBNORMAL_SHIFT = 12'd17;
@@ -15,7 +26,7 @@ module prs_dq_bf16 (
   localparam [15:0] INF_BITS = 16'h7f80;
 
   // STAGE 1: ALIGN TO THE BF16 QUANTUM
-  wire [EXP_W-1:0] biased = value[35:24] + BF16_BIAS;
+  wire [EXP_W-1:0] biased = value[SIG_W+:EXP_W] + BF16_BIAS;
   wire zero = (value[SIG_W-1:0] == {SIG_W{1'b0}});
   wire normal = ~biased[EXP_W-1] & (biased != {EXP_W{1'b0}});
   wire overflow = normal & (biased >= EXP_MAX);
@@ -43,7 +54,7 @@ module prs_dq_bf16 (
     normal_s1 <= normal;
     overflow_s1 <= overflow;
     zero_s1 <= zero;
-    sign_s1 <= value[36];
+    sign_s1 <= value[FP_W-1];
   end
 
   // STAGE 2: ROUND

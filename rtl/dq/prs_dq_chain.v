@@ -1,40 +1,60 @@
 // Compensated accumulation steps of the per-group path, one per span of an op.
 module prs_dq_chain #(
-    parameter integer BUILD_R = 0,
-    parameter integer SPANS   = 3,
-    parameter integer CTRL_W  = 23
+    parameter integer BUILD_R  = 0,
+    parameter integer SPANS    = 3,
+    parameter integer CTRL_W   = 23,
+    parameter integer STEP_LAT = 10
 ) (
-    input  wire                clk,
-    input  wire                rst_n,
-    input  wire                clear,
-    // op at the products
-    input  wire                in_valid,
-    input  wire [  CTRL_W-1:0] in_ctrl,
-    input  wire                in_spread,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire                in_resume,     // read with one span per cycle
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [        14:0] in_absmax,
-    input  wire [SPANS*74-1:0] in_pair,
-    input  wire [SPANS*37-1:0] in_terms,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [SPANS*37-1:0] in_terms_low,  // build R only
-    /* verilator lint_on UNUSEDSIGNAL */
-    // op at the end of the chain
-    output wire                out_valid,
-    output wire [  CTRL_W-1:0] out_ctrl,
-    output wire [        14:0] out_absmax,
-    output wire [SPANS*37-1:0] out_sums,
-    output wire [SPANS*37-1:0] out_errs
+    clk,
+    rst_n,
+    clear,
+    in_valid,
+    in_ctrl,
+    in_spread,
+    in_resume,
+    in_absmax,
+    in_pair,
+    in_terms,
+    in_terms_low,
+    out_valid,
+    out_ctrl,
+    out_absmax,
+    out_sums,
+    out_errs
 );
 
-  localparam integer FP_W = 37;
-  localparam integer PAIR_W = 2 * FP_W;
-  localparam integer IMUL_LAT = 4;
-  localparam integer LOW_LAT = IMUL_LAT + 1;
-  localparam integer ADD_LAT = 5;
-  localparam integer STEP_LAT = ((BUILD_R != 0) ? 3 : 2) * ADD_LAT;
+  /* verilator lint_off UNUSEDPARAM */
+  `include "prs_dq_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer FP_W = PRS_DQ_FP_W;
+  localparam integer PAIR_W = PRS_DQ_PAIR_W;
+  localparam integer LOW_LAT = PRS_DQ_IMUL_LAT + 1;
   localparam integer CHAIN_LAT = SPANS * STEP_LAT;
+
+  // PORTS
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+  // op at the products
+  input wire in_valid;
+  input wire [CTRL_W-1:0] in_ctrl;
+  input wire in_spread;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire in_resume;  // read with one span per cycle
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [14:0] in_absmax;
+  input wire [SPANS*PAIR_W-1:0] in_pair;
+  input wire [SPANS*FP_W-1:0] in_terms;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [SPANS*FP_W-1:0] in_terms_low;  // build R only
+  /* verilator lint_on UNUSEDSIGNAL */
+  // op at the end of the chain
+  output wire out_valid;
+  output wire [CTRL_W-1:0] out_ctrl;
+  output wire [14:0] out_absmax;
+  output wire [SPANS*FP_W-1:0] out_sums;
+  output wire [SPANS*FP_W-1:0] out_errs;
 
   // STEPS IN ASCENDING K
   // In a chained op step j adds span j to the (s, e) of step j - 1. In a
@@ -97,7 +117,7 @@ module prs_dq_chain #(
       if (BUILD_R != 0) begin : g_low
         prs_dq_pipe #(
             .WIDTH(FP_W),
-            .DEPTH(IMUL_LAT - LOW_LAT + j * STEP_LAT + 2 * ADD_LAT)
+            .DEPTH(PRS_DQ_IMUL_LAT - LOW_LAT + j * STEP_LAT + 2 * PRS_DQ_ADD_LAT)
         ) u_low_delay (
             .clk     (clk),
             .rst_n   (1'b1),

@@ -1,13 +1,25 @@
 // Product of two internal floats, rounded to 24 significant bits.
 module prs_dq_fmul (
-    input  wire        clk,
-    input  wire [36:0] a,
-    input  wire [36:0] b,
-    output wire [36:0] prod
+    clk,
+    a,
+    b,
+    prod
 );
 
-  localparam integer SIG_W = 24;
-  localparam integer EXP_W = 12;
+  /* verilator lint_off UNUSEDPARAM */
+  `include "prs_dq_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer SIG_W = PRS_DQ_SIG_W;
+  localparam integer EXP_W = PRS_DQ_EXP_W;
+  localparam integer FP_W = PRS_DQ_FP_W;
+
+  // PORTS
+  input wire clk;
+  input wire [FP_W-1:0] a;
+  input wire [FP_W-1:0] b;
+  output wire [FP_W-1:0] prod;
+
   localparam integer HALF_W = 12;
 
   // STAGE 1: PARTIAL PRODUCTS
@@ -19,8 +31,8 @@ module prs_dq_fmul (
   always @(posedge clk) begin
     pp_lo_s1 <= a[SIG_W-1:0] * b[HALF_W-1:0];
     pp_hi_s1 <= a[SIG_W-1:0] * b[SIG_W-1:HALF_W];
-    exp_s1   <= a[35:24] + b[35:24];
-    sign_s1  <= a[36] ^ b[36];
+    exp_s1   <= a[SIG_W+:EXP_W] + b[SIG_W+:EXP_W];
+    sign_s1  <= a[FP_W-1] ^ b[FP_W-1];
   end
 
   // STAGE 2: SUM
@@ -44,7 +56,7 @@ module prs_dq_fmul (
   wire [EXP_W-1:0] exp_norm = exp_s2 + {{(EXP_W - 1) {1'b0}}, high};
   wire zero = ~prod_s2[2*SIG_W-1] & ~prod_s2[2*SIG_W-2];
 
-  reg [36:0] prod_s3;
+  reg [FP_W-1:0] prod_s3;
 
   always @(posedge clk) begin
     if (zero) begin

@@ -45,15 +45,20 @@ module prs_dq_fp #(
     output wire [16*SPANS-1:0] res_value
 );
 
-  localparam integer FP_W = 37;
-  localparam integer PAIR_W = 2 * FP_W;
-  localparam integer ROWS_PER_WORD = 8;
+  /* verilator lint_off UNUSEDPARAM */
+  `include "prs_dq_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer FP_W = PRS_DQ_FP_W;
+  localparam integer PAIR_W = PRS_DQ_PAIR_W;
+  localparam integer ROWS_PER_WORD = PRS_DQ_PAIR_ROWS;
   localparam integer WORD_W = 8;
-  localparam integer IMUL_LAT = 4;
+  localparam integer IMUL_LAT = PRS_DQ_IMUL_LAT;
   localparam integer ASCALE_LAT = 2;
   localparam integer FMUL_LAT = 3;
-  localparam integer ADD_LAT = 5;
-  localparam integer STEP_LAT = ((BUILD_R != 0) ? 3 : 2) * ADD_LAT;
+  localparam integer ADD_LAT = PRS_DQ_ADD_LAT;
+  // The issue stage and the chain take the step latency from here.
+  localparam integer STEP_LAT = (BUILD_R != 0) ? PRS_DQ_STEP_LAT_R : PRS_DQ_STEP_LAT_D;
   localparam integer CHAIN_LAT = SPANS * STEP_LAT;
   localparam integer BF16_LAT = 2;
   localparam integer TAIL_LAT = ADD_LAT + FMUL_LAT + BF16_LAT;
@@ -324,9 +329,10 @@ module prs_dq_fp #(
   endgenerate
 
   prs_dq_chain #(
-      .BUILD_R(BUILD_R),
-      .SPANS  (SPANS),
-      .CTRL_W (CTRL_W)
+      .BUILD_R (BUILD_R),
+      .SPANS   (SPANS),
+      .CTRL_W  (CTRL_W),
+      .STEP_LAT(STEP_LAT)
   ) u_chain (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -357,7 +363,7 @@ module prs_dq_fp #(
   // Every row below the tile's row count gets exactly one final span per
   // pass, in row order, so a word is rebuilt whole and needs no
   // read-modify-write.
-  reg [ROWS_PER_WORD*PAIR_W-1:0] wb_data;
+  wire [ROWS_PER_WORD*PAIR_W-1:0] wb_data;
   wire c_writes = c_valid & ~c_end & ~c_last & c_final;
   wire [2:0] c_sub = c_row[2:0];
   wire [PAIR_W-1:0] c_pair = {c_errs[FP_W-1:0], c_sums[FP_W-1:0]};
@@ -373,17 +379,14 @@ module prs_dq_fp #(
     end
   end
 
-  wire wb_clk;
-
-  prs_clk_gate u_wb_gate (
+  prs_gated_reg #(
+      .WIDTH(ROWS_PER_WORD * PAIR_W)
+  ) u_wb_reg (
       .clk (clk),
-      .en  (c_writes),
-      .gclk(wb_clk)
+      .load(c_writes),
+      .d   (wb_merged),
+      .q   (wb_data)
   );
-
-  always @(posedge wb_clk) begin
-    wb_data <= wb_merged;
-  end
 
   assign pair_wr = c_writes & c_word_last;
   assign pair_wr_addr = {c_token, c_row[7:3]};

@@ -4,15 +4,28 @@ module prs_dq_imul #(
     parameter integer FRAC_W = 0,
     parameter integer LOW    = 0
 ) (
-    input  wire             clk,
-    input  wire [ACC_W-1:0] value,
-    input  wire [     15:0] scale,
-    output wire [     36:0] prod,
-    output wire [     36:0] prod_low
+    clk,
+    value,
+    scale,
+    prod,
+    prod_low
 );
 
-  localparam integer SIG_W = 24;
-  localparam integer EXP_W = 12;
+  /* verilator lint_off UNUSEDPARAM */
+  `include "prs_dq_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer SIG_W = PRS_DQ_SIG_W;
+  localparam integer EXP_W = PRS_DQ_EXP_W;
+  localparam integer FP_W = PRS_DQ_FP_W;
+
+  // PORTS
+  input wire clk;
+  input wire [ACC_W-1:0] value;
+  input wire [PRS_DQ_BF16_W-1:0] scale;
+  output wire [FP_W-1:0] prod;
+  output wire [FP_W-1:0] prod_low;
+
   localparam integer PROD_W = ACC_W + 8;
   localparam integer REM_W = PROD_W - SIG_W;
   localparam integer LZ_W = 7;
@@ -75,7 +88,7 @@ module prs_dq_imul #(
   wire increment = round_bit & (sticky | kept[0]);
   wire [SIG_W:0] rounded = {1'b0, kept} + {{SIG_W{1'b0}}, increment};
 
-  reg [36:0] prod_s4;
+  reg [FP_W-1:0] prod_s4;
 
   always @(posedge clk) begin
     if (!norm_s3[PROD_W-1]) begin
@@ -92,7 +105,7 @@ module prs_dq_imul #(
   // LOW PART: PRODUCT MINUS ITS ROUNDED VALUE
   generate
     if (LOW == 0) begin : g_no_low
-      assign prod_low = 37'd0;
+      assign prod_low = {FP_W{1'b0}};
     end else begin : g_low
       // The remainder is at most half a unit of the kept bits, so its
       // magnitude fits the 24 remainder bits of a 48-bit product.
@@ -120,7 +133,7 @@ module prs_dq_imul #(
       end
 
       wire [REM_W-1:0] low_norm = low_mag_s4 << low_lead;
-      reg [36:0] low_s5;
+      reg  [ FP_W-1:0] low_s5;
 
       always @(posedge clk) begin
         if (low_mag_s4 == {REM_W{1'b0}}) begin

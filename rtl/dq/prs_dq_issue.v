@@ -6,91 +6,147 @@ module prs_dq_issue #(
     parameter integer HAZARD_DEPTH = 36,
     parameter integer ROW_GAP      = 35
 ) (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire                   clear,
-    // operations
-    input  wire                   op_valid,
-    output wire                   op_ready,
-    input  wire                   op_end,
-    input  wire                   op_block_end,
-    input  wire                   op_group,
-    input  wire                   op_spread,
-    input  wire                   op_tensor,
-    input  wire                   op_first,
-    input  wire                   op_last,
-    input  wire                   op_word_last,
-    input  wire [            1:0] op_slot,
-    input  wire                   op_half,
-    input  wire [            2:0] op_token,
-    input  wire [            7:0] op_row,
-    input  wire [            2:0] op_mask,
-    input  wire [    3*ACC_W-1:0] op_value,
-    input  wire [            9:0] op_entry,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [           15:0] op_absmax,        // the sign bit is always clear
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [           15:0] op_tensor_scale,
-    // pair write-back
-    input  wire                   pair_wr,
-    input  wire [            7:0] pair_wr_addr,
-    input  wire [          591:0] pair_wr_data,
-    // scale store
-    output wire                   sc_rd_en,
-    output wire                   sc_rd_hold,
-    output wire [            1:0] sc_rd_slot,
-    output wire [            9:0] sc_rd_base,
-    // F1
-    output reg                    f1_valid,
-    output reg                    f1_end,
-    output reg                    f1_block_end,
-    output reg                    f1_group,
-    output reg                    f1_spread,
-    output reg                    f1_last,
-    output reg                    f1_word_last,
-    output reg                    f1_half,
-    output reg                    f1_final,
-    output reg                    f1_resume,
-    output reg  [            2:0] f1_token,
-    output reg  [            7:0] f1_row,
-    output reg  [      SPANS-1:0] f1_mask,
-    output reg                    f1_first,
-    output reg                    f1_tensor,
-    output reg  [SPANS*ACC_W-1:0] f1_value,
-    output reg  [      SPANS-1:0] f1_use,
-    output reg  [           14:0] f1_absmax,
-    output reg  [           15:0] f1_tensor_scale,
-    output wire [   SPANS*74-1:0] f1_pair
+    clk,
+    rst_n,
+    clear,
+    op_valid,
+    op_ready,
+    op_end,
+    op_block_end,
+    op_group,
+    op_spread,
+    op_tensor,
+    op_first,
+    op_last,
+    op_word_last,
+    op_slot,
+    op_half,
+    op_token,
+    op_row,
+    op_mask,
+    op_value,
+    op_entry,
+    op_absmax,
+    op_tensor_scale,
+    pair_wr,
+    pair_wr_addr,
+    pair_wr_data,
+    sc_rd_en,
+    sc_rd_hold,
+    sc_rd_slot,
+    sc_rd_base,
+    f1_valid,
+    f1_end,
+    f1_block_end,
+    f1_group,
+    f1_spread,
+    f1_last,
+    f1_word_last,
+    f1_half,
+    f1_final,
+    f1_resume,
+    f1_token,
+    f1_row,
+    f1_mask,
+    f1_first,
+    f1_tensor,
+    f1_value,
+    f1_use,
+    f1_absmax,
+    f1_tensor_scale,
+    f1_pair
 );
 
-  localparam integer PAIR_W = 74;
-  localparam integer ROWS_PER_WORD = 8;
-  localparam integer WORD_BITS = ROWS_PER_WORD * PAIR_W;
+  /* verilator lint_off UNUSEDPARAM */
+  `include "prs_dq_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // PORTS
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+  // operations
+  input wire op_valid;
+  output wire op_ready;
+  input wire op_end;
+  input wire op_block_end;
+  input wire op_group;
+  input wire op_spread;
+  input wire op_tensor;
+  input wire op_first;
+  input wire op_last;
+  input wire op_word_last;
+  input wire [1:0] op_slot;
+  input wire op_half;
+  input wire [2:0] op_token;
+  input wire [7:0] op_row;
+  input wire [2:0] op_mask;
+  input wire [3*ACC_W-1:0] op_value;
+  input wire [9:0] op_entry;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [PRS_DQ_BF16_W-1:0] op_absmax;  // the sign bit is always clear
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [PRS_DQ_BF16_W-1:0] op_tensor_scale;
+  // pair write-back
+  input wire pair_wr;
+  input wire [7:0] pair_wr_addr;
+  input wire [PRS_DQ_PAIR_WORD_W-1:0] pair_wr_data;
+  // scale store
+  output wire sc_rd_en;
+  output wire sc_rd_hold;
+  output wire [1:0] sc_rd_slot;
+  output wire [9:0] sc_rd_base;
+  // F1
+  output reg f1_valid;
+  output reg f1_end;
+  output reg f1_block_end;
+  output reg f1_group;
+  output reg f1_spread;
+  output reg f1_last;
+  output reg f1_word_last;
+  output reg f1_half;
+  output reg f1_final;
+  output reg f1_resume;
+  output reg [2:0] f1_token;
+  output reg [7:0] f1_row;
+  output reg [SPANS-1:0] f1_mask;
+  output reg f1_first;
+  output reg f1_tensor;
+  output reg [SPANS*ACC_W-1:0] f1_value;
+  output reg [SPANS-1:0] f1_use;
+  output reg [14:0] f1_absmax;
+  output reg [PRS_DQ_BF16_W-1:0] f1_tensor_scale;
+  output wire [SPANS*PRS_DQ_PAIR_W-1:0] f1_pair;
+
+  localparam integer PAIR_W = PRS_DQ_PAIR_W;
+  localparam integer WORD_BITS = PRS_DQ_PAIR_WORD_W;
   localparam integer PAIR_RAM_W = 768;
   localparam integer PAIR_RAM_DEPTH = 256;
   localparam integer WORD_W = 8;
   localparam integer GAP_W = 6;
   localparam integer RET_W = 2 + 2 * ACC_W + 8 + 1 + 10;
+  // flags, slot, half, token, row, mask, values, entry, absmax, tensor scale
+  localparam integer F0_W = 8 + 2 + 1 + 3 + 8 + 3 + 3 * ACC_W + 10 + 15 + PRS_DQ_BF16_W;
 
   // F0: ISSUE REGISTER
   reg f0_valid;
-  reg f0_end;
-  reg f0_block_end;
-  reg f0_group;
-  reg f0_spread;
-  reg f0_tensor;
-  reg f0_first;
-  reg f0_last;
-  reg f0_word_last;
-  reg [1:0] f0_slot;
-  reg f0_half;
-  reg [2:0] f0_token;
-  reg [7:0] f0_row;
-  reg [2:0] f0_mask;
-  reg [3*ACC_W-1:0] f0_value;
-  reg [9:0] f0_entry;
-  reg [14:0] f0_absmax;
-  reg [15:0] f0_tensor_scale;
+  wire f0_end;
+  wire f0_block_end;
+  wire f0_group;
+  wire f0_spread;
+  wire f0_tensor;
+  wire f0_first;
+  wire f0_last;
+  wire f0_word_last;
+  wire [1:0] f0_slot;
+  wire f0_half;
+  wire [2:0] f0_token;
+  wire [7:0] f0_row;
+  wire [2:0] f0_mask;
+  wire [3*ACC_W-1:0] f0_value;
+  wire [9:0] f0_entry;
+  wire [14:0] f0_absmax;
+  wire [PRS_DQ_BF16_W-1:0] f0_tensor_scale;
 
   wire f0_fire;
   assign op_ready = ~f0_valid | f0_fire;
@@ -105,33 +161,50 @@ module prs_dq_issue #(
     end
   end
 
-  wire f0_clk;
-
-  prs_clk_gate u_f0_gate (
-      .clk (clk),
-      .en  (op_ready & op_valid),
-      .gclk(f0_clk)
+  prs_gated_reg #(
+      .WIDTH(F0_W)
+  ) u_f0_reg (
+      .clk(clk),
+      .load(op_ready & op_valid),
+      .d({
+        op_end,
+        op_block_end,
+        op_group,
+        op_spread,
+        op_tensor,
+        op_first,
+        op_last,
+        op_word_last,
+        op_slot,
+        op_half,
+        op_token,
+        op_row,
+        op_mask,
+        op_value,
+        op_entry,
+        op_absmax[14:0],
+        op_tensor_scale
+      }),
+      .q({
+        f0_end,
+        f0_block_end,
+        f0_group,
+        f0_spread,
+        f0_tensor,
+        f0_first,
+        f0_last,
+        f0_word_last,
+        f0_slot,
+        f0_half,
+        f0_token,
+        f0_row,
+        f0_mask,
+        f0_value,
+        f0_entry,
+        f0_absmax,
+        f0_tensor_scale
+      })
   );
-
-  always @(posedge f0_clk) begin
-    f0_end <= op_end;
-    f0_block_end <= op_block_end;
-    f0_group <= op_group;
-    f0_spread <= op_spread;
-    f0_tensor <= op_tensor;
-    f0_first <= op_first;
-    f0_last <= op_last;
-    f0_word_last <= op_word_last;
-    f0_slot <= op_slot;
-    f0_half <= op_half;
-    f0_token <= op_token;
-    f0_row <= op_row;
-    f0_mask <= op_mask;
-    f0_value <= op_value;
-    f0_entry <= op_entry;
-    f0_absmax <= op_absmax[14:0];
-    f0_tensor_scale <= op_tensor_scale;
-  end
 
   // F1 LOAD
   // With one span per cycle, a group op runs its row's spans one after
@@ -292,19 +365,18 @@ module prs_dq_issue #(
   reg pair_tag_valid;
   wire [PAIR_RAM_W-1:0] pair_rdata;
 
-  // A straddling op needs its lower word held and reads its upper word as
-  // it fires. When the lower word is not held, it is read first while the
-  // op waits a cycle.
+  // A straddling op reads its upper word as it fires and takes its lower
+  // word from the held one. A packed pass runs from row 0 in steps of three,
+  // so the op before it read or hit that same word, and a packed tile is its
+  // row block's last slice, so no write to the word comes between.
   wire pair_hit = pair_tag_valid & (pair_tag == f0_word);
   wire pair_want = pair_need & (~pair_hit | straddle);
-  wire prefetch = pair_need & straddle & ~pair_hit;
   wire [WORD_W-1:0] pair_rd_addr = pair_hit ? f0_upper_word : f0_word;
   // The end op of a pass waits for the pass's returning spans.
   wire stall = (pair_need & (read_hazard | (pair_want & pair_wr))) | (f0_end & ret_busy) |
       (~f0_group & (row_gap != {GAP_W{1'b0}}));
-  wire f0_go = f0_valid & ~stall & ~ret_due;
-  assign f0_fire = f0_go & ~prefetch;
-  wire pair_rd = f0_go & pair_want;
+  assign f0_fire = f0_valid & ~stall & ~ret_due;
+  wire pair_rd = f0_fire & pair_want;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -2,27 +2,47 @@
 module prs_dq_obuf #(
     parameter integer SPANS = 3
 ) (
-    input  wire                clk,
-    input  wire                rst_n,
-    input  wire                clear,
-    // results
-    input  wire                res_valid,
-    input  wire                res_end,
-    input  wire                res_half,
-    input  wire [         2:0] res_token,
-    input  wire [         7:0] res_row,
-    input  wire [   SPANS-1:0] res_mask,
-    input  wire [16*SPANS-1:0] res_value,
-    // reads for the write-back, data one cycle after a grant and held until the next
-    input  wire                rd_en,
-    input  wire [         7:0] rd_addr,
-    output wire                rd_grant,
-    output wire [       255:0] rd_data
+    clk,
+    rst_n,
+    clear,
+    res_valid,
+    res_end,
+    res_half,
+    res_token,
+    res_row,
+    res_mask,
+    res_value,
+    rd_en,
+    rd_addr,
+    rd_grant,
+    rd_data
 );
 
-  localparam integer WORD_W = 256;
+  /* verilator lint_off UNUSEDPARAM */
+  `include "prs_dq_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer WORD_W = PRS_DQ_OBUF_W;
   localparam integer ADDR_W = 8;
-  localparam integer ROWS_PER_WORD = 16;
+  localparam integer ROWS_PER_WORD = PRS_DQ_OBUF_ROWS;
+
+  // PORTS
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+  // results
+  input wire res_valid;
+  input wire res_end;
+  input wire res_half;
+  input wire [2:0] res_token;
+  input wire [7:0] res_row;
+  input wire [SPANS-1:0] res_mask;
+  input wire [SPANS*PRS_DQ_BF16_W-1:0] res_value;
+  // reads for the write-back, data one cycle after a grant and held until the next
+  input wire rd_en;
+  input wire [ADDR_W-1:0] rd_addr;
+  output wire rd_grant;
+  output wire [WORD_W-1:0] rd_data;
 
   // LANE ADDRESSES
   // Lane j carries row res_row + j, so the lanes of one result span at
@@ -52,7 +72,7 @@ module prs_dq_obuf #(
   // GATHER
   reg gather_valid;
   reg [ADDR_W-1:0] gather_addr;
-  reg [WORD_W-1:0] gather_data;
+  wire [WORD_W-1:0] gather_data;
 
   wire data_in = res_valid & ~res_end & (res_mask != {SPANS{1'b0}});
   wire move_on = data_in & gather_valid & (gather_addr != top_addr);
@@ -93,17 +113,14 @@ module prs_dq_obuf #(
     end
   end
 
-  wire gather_clk;
-
-  prs_clk_gate u_gather_gate (
+  prs_gated_reg #(
+      .WIDTH(WORD_W)
+  ) u_gather_reg (
       .clk (clk),
-      .en  (data_in),
-      .gclk(gather_clk)
+      .load(data_in),
+      .d   (new_merged),
+      .q   (gather_data)
   );
-
-  always @(posedge gather_clk) begin
-    gather_data <= new_merged;
-  end
 
   // RAM PORT
   // Gathered words win the port, because the datapath never stalls.

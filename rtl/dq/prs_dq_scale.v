@@ -2,21 +2,40 @@
 module prs_dq_scale #(
     parameter integer SPANS = 3
 ) (
-    input  wire                clk,
-    input  wire                rst_n,
-    input  wire                clear,
-    // beat writes
-    input  wire                wr_valid,
-    output wire                wr_ready,
-    input  wire [         1:0] wr_slot,
-    input  wire [         4:0] wr_beat,
-    input  wire [       511:0] wr_data,
-    // entry reads, data one cycle after rd_en
-    input  wire                rd_en,
-    input  wire [         1:0] rd_slot,
-    input  wire [         9:0] rd_base,
-    output wire [16*SPANS-1:0] rd_scales
+    clk,
+    rst_n,
+    clear,
+    wr_valid,
+    wr_ready,
+    wr_slot,
+    wr_beat,
+    wr_data,
+    rd_en,
+    rd_slot,
+    rd_base,
+    rd_scales
 );
+
+  // The shared tables are included whole, so most entries go unused here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "prs_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // PORTS
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+  // beat writes
+  input wire wr_valid;
+  output wire wr_ready;
+  input wire [1:0] wr_slot;
+  input wire [4:0] wr_beat;
+  input wire [PRS_BEAT_W-1:0] wr_data;
+  // entry reads, data one cycle after rd_en
+  input wire rd_en;
+  input wire [1:0] rd_slot;
+  input wire [9:0] rd_base;
+  output wire [16*SPANS-1:0] rd_scales;
 
   localparam integer WORD_W = 256;  // sixteen entries
   localparam integer DEPTH = 256;

@@ -2,19 +2,32 @@
 module prs_dq_twosum #(
     parameter integer LOW = 0
 ) (
-    input  wire        clk,
-    input  wire [36:0] sum_in,
-    input  wire [36:0] err_in,
-    input  wire [36:0] term,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [36:0] term_low,  // two adds after term, read only with LOW
-    /* verilator lint_on UNUSEDSIGNAL */
-    output wire [36:0] sum_out,
-    output wire [36:0] err_out
+    clk,
+    sum_in,
+    err_in,
+    term,
+    term_low,
+    sum_out,
+    err_out
 );
 
-  localparam integer FP_W = 37;
-  localparam integer ADD_LAT = 5;
+  /* verilator lint_off UNUSEDPARAM */
+  `include "prs_dq_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer FP_W = PRS_DQ_FP_W;
+  localparam integer ADD_LAT = PRS_DQ_ADD_LAT;
+
+  // PORTS
+  input wire clk;
+  input wire [FP_W-1:0] sum_in;
+  input wire [FP_W-1:0] err_in;
+  input wire [FP_W-1:0] term;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [FP_W-1:0] term_low;  // two adds after term, read only with LOW
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire [FP_W-1:0] sum_out;
+  output wire [FP_W-1:0] err_out;
 
   // S PLUS TERM
   wire [FP_W-1:0] sum_next;

@@ -2,53 +2,89 @@
 module prs_dq_write #(
     parameter integer ADDR_W = 40
 ) (
-    input  wire              clk,
-    input  wire              rst_n,
-    input  wire              clear,
-    // block to write
-    input  wire              start,
-    input  wire              blk_half,
-    input  wire              blk_slot,
-    input  wire [       7:0] blk_rb,
-    input  wire [       8:0] blk_rows,
-    input  wire [       3:0] blk_batch,
-    input  wire [ADDR_W-1:0] blk_y_addr,
-    input  wire [      31:0] blk_y_stride,
-    output wire              active,
-    output reg               done,
-    // output buffer reads
-    output wire              rd_en,
-    output wire [       7:0] rd_addr,
-    input  wire              rd_grant,
-    input  wire [     255:0] rd_data,
-    // AXI write, routed by the data-port arbiter
-    output reg               aw_valid,
-    input  wire              aw_ready,
-    output reg  [ADDR_W-1:0] aw_addr,
-    output reg  [       7:0] aw_len,
-    output reg               w_valid,
-    input  wire              w_ready,
-    output wire [     511:0] w_data,
-    output reg  [      63:0] w_strb,
-    output reg               w_last,
-    input  wire              b_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [       1:0] b_resp,        // bit 1 flags SLVERR and DECERR
-    /* verilator lint_on UNUSEDSIGNAL */
-    // status
-    output reg               st_valid,
-    output reg               st_slot,
-    output reg  [       7:0] st_code,
-    output reg  [ADDR_W-1:0] st_loc,
-    input  wire              flush_req,
-    output reg               idle
+    clk,
+    rst_n,
+    clear,
+    start,
+    blk_half,
+    blk_slot,
+    blk_rb,
+    blk_rows,
+    blk_batch,
+    blk_y_addr,
+    blk_y_stride,
+    active,
+    done,
+    rd_en,
+    rd_addr,
+    rd_grant,
+    rd_data,
+    aw_valid,
+    aw_ready,
+    aw_addr,
+    aw_len,
+    w_valid,
+    w_ready,
+    w_data,
+    w_strb,
+    w_last,
+    b_valid,
+    b_resp,
+    st_valid,
+    st_slot,
+    st_code,
+    st_loc,
+    flush_req,
+    idle
 );
-
 
   // The shared tables are included whole, so most entries go unused here.
   /* verilator lint_off UNUSEDPARAM */
   `include "prs_defs.vh"
+  `include "prs_dq_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  // PORTS
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+  // block to write
+  input wire start;
+  input wire blk_half;
+  input wire blk_slot;
+  input wire [7:0] blk_rb;
+  input wire [8:0] blk_rows;
+  input wire [3:0] blk_batch;
+  input wire [ADDR_W-1:0] blk_y_addr;
+  input wire [31:0] blk_y_stride;
+  output wire active;
+  output reg done;
+  // output buffer reads
+  output wire rd_en;
+  output wire [7:0] rd_addr;
+  input wire rd_grant;
+  input wire [PRS_DQ_OBUF_W-1:0] rd_data;
+  // AXI write, routed by the data-port arbiter
+  output reg aw_valid;
+  input wire aw_ready;
+  output reg [ADDR_W-1:0] aw_addr;
+  output reg [7:0] aw_len;
+  output reg w_valid;
+  input wire w_ready;
+  output wire [PRS_BEAT_W-1:0] w_data;
+  output reg [PRS_BEAT_BYTES-1:0] w_strb;
+  output reg w_last;
+  input wire b_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [1:0] b_resp;  // bit 1 flags SLVERR and DECERR
+  /* verilator lint_on UNUSEDSIGNAL */
+  // status
+  output reg st_valid;
+  output reg st_slot;
+  output reg [7:0] st_code;
+  output reg [ADDR_W-1:0] st_loc;
+  input wire flush_req;
+  output reg idle;
 
   localparam integer OUT_DEPTH = 16;
   localparam integer OUT_CNT_W = 5;
@@ -211,7 +247,7 @@ module prs_dq_write #(
   reg [ADDR_W-1:0] rd_beat_addr;
   reg low_pending;
   reg beat_held;
-  reg [255:0] low_word;
+  wire [PRS_DQ_OBUF_W-1:0] low_word;
 
   wire rd_start = rd_busy & ~rd_phase & (~beat_held | w_fire);
   assign rd_en   = rd_start | (rd_busy & rd_phase);
@@ -282,17 +318,14 @@ module prs_dq_write #(
     end
   end
 
-  wire low_clk;
-
-  prs_clk_gate u_low_gate (
+  prs_gated_reg #(
+      .WIDTH(PRS_DQ_OBUF_W)
+  ) u_low_reg (
       .clk (clk),
-      .en  (low_pending),
-      .gclk(low_clk)
+      .load(low_pending),
+      .d   (rd_data),
+      .q   (low_word)
   );
-
-  always @(posedge low_clk) begin
-    low_word <= rd_data;
-  end
 
   assign w_data = {rd_data, low_word};
 

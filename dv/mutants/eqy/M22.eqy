@@ -1,10 +1,10 @@
 [gold]
-read_verilog -sv {gold}/rtl/dq/prs_dq_fmul.v {gold}/rtl/dq/prs_dq_bf16.v {gold}/dv/mutants/eqy/prs_dq_fmul_view.v
+read_verilog -sv -I{gold}/rtl/include {gold}/rtl/dq/prs_dq_fmul.v {gold}/rtl/dq/prs_dq_bf16.v {gold}/dv/mutants/eqy/prs_dq_fmul_view.v
 prep -top prs_dq_fmul_view
 flatten
 
 [gate]
-read_verilog -sv {gate}/rtl/dq/prs_dq_fmul.v {gate}/rtl/dq/prs_dq_bf16.v {gate}/dv/mutants/eqy/prs_dq_fmul_view.v
+read_verilog -sv -I{gate}/rtl/include {gate}/rtl/dq/prs_dq_fmul.v {gate}/rtl/dq/prs_dq_bf16.v {gate}/dv/mutants/eqy/prs_dq_fmul_view.v
 prep -top prs_dq_fmul_view
 flatten
 
