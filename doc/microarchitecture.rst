@@ -70,9 +70,9 @@ the same flag supplies the word on every later cycle, so the held word adds
 no cycle of latency. A write does not replace the held word. The beat buffer
 of the activation unit, the offset and residual stores of the correction
 unit, and the scale store and output buffer of dequantize use it. The pair
-store of dequantize keeps its own register, because a straddling operation
-takes its upper rows from the read in flight and its lower rows from the
-word read before, in the same cycle.
+store of dequantize holds its word in a ``prs_gated_reg`` of its own instead,
+because a straddling operation takes its upper rows from the read in flight
+and its lower rows from the word read before, in the same cycle.
 
 Job slots and commands
 ----------------------
@@ -702,6 +702,14 @@ tiles, one for each entry of the tile command ring, each product of a span and i
 results are gathered into 16-row words of an output buffer of two row blocks,
 from which a committed row block is written.
 
+The word being gathered is not cleared when a pass starts, and a result whose
+lanes cross into the next word is written whole only while a word is being
+gathered. Both are safe because every pass puts out its rows in order from
+row 0 without a gap, up to the row count of its block, so stale rows of the
+gathered word lie past the row count, where the write strobes exclude them.
+The checker asserts these conditions (``a_obuf_first_row``,
+``a_obuf_lanes_low``, ``a_obuf_rows_in_order``, ``a_obuf_rows_whole``).
+
 .. list-table::
    :header-rows: 1
 
@@ -731,6 +739,13 @@ The step is a loop only across the spans of one row, and those rows are
 independent, so the rows of a pass fill the slots between a row's returning
 spans. The single step then takes one span in every cycle.
 
+The step latency is set once, from the adder latency in ``prs_dq_defs.vh``,
+and ``prs_dq_fp`` passes it to the issue stage and to the chain. The checker
+asserts that step 0 puts out a span added to (+0, +0) exactly one step
+latency later (``a_step_latency``), and with one span per cycle that a
+returning span finds the previous span of its row at the chain output
+(``a_return_meets_step``).
+
 A packed per-group tile is always the last slice of its row block, and each
 of its rows has one group in it. With 96 lanes its bundle is one operation
 whose three rows go through the chain side by side. Step j adds span j to the
@@ -738,9 +753,14 @@ whose three rows go through the chain side by side. Step j adds span j to the
 operation and delayed to meet the step, and the step's result is delayed to
 the end of the chain. The three lanes then round their results as row results
 are rounded, so the operation leaves in one cycle like a chained one. The
-rows of a bundle can reach into the next pair word. The pair store keeps the
-word it read last, so the operation reads the next word as it issues, and if
-its first word is not the one held, it reads that word in the cycle before.
+rows of a bundle can reach into the next pair word. Such an operation reads
+the upper word as it issues and takes its lower rows from the word the pair
+store holds. The array sends a packed pass from row 0 in steps of three, so
+the operation before a straddling one lies in the same lower word and has
+either read it or found it held. A packed tile writes no pairs, and the
+hazard check held that earlier operation until every older write to the word
+was done, so the word is still held when the straddling operation issues.
+The checker asserts this (``a_straddle_held``).
 
 - The end operation of a pass waits until no span is out. A returning span
   therefore takes the fields it shares with its pass from the issue register,
@@ -802,16 +822,18 @@ by a second walk over the row block's bursts.
 
 The pair store and the scale store skip a read when the word they need is the
 one read last (a tag hit). The scale store's banks hold their last read word
-(``prs_ram_sp_keep``). The pair store keeps the word it read in its own
-register, loaded in the cycle after the read, because a straddling operation
-needs that word and the next read's data in the same cycle.
+(``prs_ram_sp_keep``). The pair store keeps the word it read in a
+``prs_gated_reg`` of its own, loaded in the cycle after the read, because a
+straddling operation needs that word and the next read's data in the same
+cycle.
 
 The issue register, the pair word being gathered, the output word being
 gathered, the write-back's low word, the pair store's held word, the held
 read words of the RAM wrappers, the tile command ring and the scale beats load on gated clocks instead
 of through enable muxes. A free ring entry and a free scale beat entry load on
 every cycle in which they are ready, so these gates are enabled from flops
-alone and not from the sender's valid.
+alone and not from the sender's valid. Every one of them is a
+``prs_gated_reg``, so the proofs see an enable.
 
 Accumulator bounds
 ------------------

@@ -1029,9 +1029,13 @@ ones listed in ``dv/coverage_waivers.txt``:
 - ``c_span_return`` of ``prs_dq_chk``, whose signal is tied low at 96 lanes,
   where dequantize takes three spans a cycle. The 24-lane dequantize
   testbench hits it in both builds (``test_span_return``).
-- ``c_pair_prefetch`` of ``prs_dq_chk``. In every run the lower word of a
-  straddling per-group operation was still held from the operation before
-  it, so the read ahead of such an operation never happened.
+
+The read ahead of a straddling per-group operation whose lower pair word was
+no longer held was never reached, and it was removed from the RTL together
+with its cover point ``c_pair_prefetch``. ``a_straddle_held`` asserts instead
+that a straddling operation always finds its lower word held. The cover
+properties of ``prs_dq_chk`` are disabled in reset and at time zero, as its
+assertions are, so the random start-up state cannot register a hit.
 
 The tests of ``test_drain.py`` check at the ports that their case was made
 and fail otherwise. ``test_reset_drain_sweep`` puts SLVERR on the first beat

@@ -331,6 +331,5 @@ weight fetch runs were still running when this tree was committed.
   counters slow the simulations by about 1.35 times.
 - Cover points not hit at 96 lanes and listed in `dv/coverage_waivers.txt`:
   `c_act_buffer_full` and `c_abort_full_buffers` (a full quantize buffer,
-  reached at 24 lanes), `c_span_return` (tied low at 96 lanes, hit by the
-  24-lane dequantize testbench) and `c_pair_prefetch` (a straddling
-  per-group operation whose lower word is no longer held).
+  reached at 24 lanes) and `c_span_return` (tied low at 96 lanes, hit by the
+  24-lane dequantize testbench).
