@@ -81,6 +81,9 @@ module prs_dec #(
   localparam integer SUB_W = PRS_BEAT_W / SUBS;
   localparam [1:0] LAST_SUB = SUBS[1:0] - 2'd1;
   localparam integer META_DEPTH = (SUBS == 1) ? 2 : 1;
+  localparam integer SUB_GROUPS_2BIT = PRS_GPB_2BIT / SUBS;  // groups per sub-beat
+  localparam integer SUB_GROUPS_5T = PRS_GPB_5T / SUBS;
+  localparam integer SUB_GROUPS_3OF4 = PRS_GPB_3OF4 / SUBS;
   localparam integer SCALES_PER_BEAT = 32;
   localparam integer RES_ROWS_PER_BEAT = 7;
   localparam integer LEN_W = 32;
@@ -207,10 +210,9 @@ module prs_dec #(
   reg cur_sub_end;  // the groups left fit in one sub-beat
 
   wire [1:0] nxt_pack = nxt_tc[PRS_TC_PACK+:2];
-  wire [7:0] nxt_beat_groups = (nxt_pack == PRS_PACK_2BIT) ? PRS_GPB_2BIT[7:0] :
-                               (nxt_pack == PRS_PACK_5T) ? PRS_GPB_5T[7:0] :
-                               PRS_GPB_3OF4[7:0];
-  wire [7:0] nxt_sub_groups = nxt_beat_groups / SUBS[7:0];
+  wire [7:0] nxt_sub_groups = (nxt_pack == PRS_PACK_2BIT) ? SUB_GROUPS_2BIT[7:0] :
+                              (nxt_pack == PRS_PACK_5T) ? SUB_GROUPS_5T[7:0] :
+                              SUB_GROUPS_3OF4[7:0];
   wire [14:0] nxt_sub_groups_wide = {7'd0, nxt_sub_groups};
 
   wire [14:0] sub_groups_wide = {7'd0, cur_sub_groups};

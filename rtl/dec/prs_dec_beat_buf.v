@@ -28,8 +28,8 @@ module prs_dec_beat_buf #(
 
   localparam [1:0] FULL = DEPTH[1:0];
 
-  reg wr_ptr;
-  reg rd_ptr;
+  reg  wr_ptr;
+  reg  rd_ptr;
 
   wire push = in_valid && in_ready;
   wire pop = out_valid && out_ready;
@@ -77,6 +77,6 @@ module prs_dec_beat_buf #(
     end
   endgenerate
 
-  assign out_data = entry[(DEPTH > 1) ? rd_ptr : 1'b0];
+  assign out_data = entry[(DEPTH>1)?rd_ptr : 1'b0];
 
 endmodule
