@@ -99,6 +99,11 @@ module prs_seq_tiler_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       push |-> ((tile_out[PRS_TC_MO_BEATS+:4] == 0) || (int'(tile_out[PRS_TC_MO_BEATS+:4]) == (entries + 63) / 64)));
 
+  // The tile calculator's reciprocals are exact for these shapes only.
+  a_shape_range :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      push |-> (rows != 9'd0) && (int'(rows) <= 256) && (kw != 9'd0) && (int'(kw) <= 384));
+
   a_residual_beats :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       push |-> ((tile_out[PRS_TC_MR_BEATS+:6] == 0) || (int'(tile_out[PRS_TC_MR_BEATS+:6]) == (int'(rows) + 6) / 7)));

@@ -30,8 +30,8 @@ module prs_seq_tile_calc (
 
   // RECIPROCALS
   // floor(z / d) = (z * M) >> S for every z the tile can produce, so no
-  // divider is built. Each pair is checked over its whole range by the tiler
-  // test.
+  // divider is built. The bound checker confirms each pair over its whole
+  // range at time zero.
   localparam [9:0] RECIP3_M = 10'd683;  // z <= 770, shift 11
   localparam [8:0] RECIP7_M = 9'd293;  // z <= 262, shift 11
   localparam [10:0] RECIP5_M = 11'd1639;  // z <= 1540, shift 13
