@@ -7,7 +7,7 @@ module prs_wf_rob_chk #(
     parameter integer SLOT_W      = 5,
     parameter integer BEAT_W      = 4,
     parameter integer FLIGHT_W    = 5,
-    parameter integer SKID_DEPTH  = 3
+    parameter integer SKID_DEPTH  = 2
 ) (
     input wire                       clk,
     input wire                       rst_n,
@@ -28,7 +28,8 @@ module prs_wf_rob_chk #(
     input wire [                1:0] bank_write,
     input wire [2*(ENTRY_W - 1)-1:0] bank_waddr,
     input wire [                1:0] skid_push,
-    input wire [                1:0] skid_in_ready,
+    input wire [                1:0] skid_pop,
+    input wire [   2*SKID_DEPTH-1:0] skid_held,
     input wire [   2*SKID_DEPTH-1:0] skid_read_sel,
     input wire [   2*SKID_DEPTH-1:0] skid_write_sel
 );
@@ -60,6 +61,22 @@ module prs_wf_rob_chk #(
   end
 
   // SKID POINTERS
+  wire [1:0] skid_full = {&skid_held[SKID_DEPTH+:SKID_DEPTH], &skid_held[0+:SKID_DEPTH]};
+  wire [1:0] skid_empty = {~|skid_held[SKID_DEPTH+:SKID_DEPTH], ~|skid_held[0+:SKID_DEPTH]};
+  wire [1:0] skid_head_held = {
+    |(skid_held[SKID_DEPTH+:SKID_DEPTH] & skid_read_sel[SKID_DEPTH+:SKID_DEPTH]),
+    |(skid_held[0+:SKID_DEPTH] & skid_read_sel[0+:SKID_DEPTH])
+  };
+  wire [1:0] skid_tail_held = {
+    |(skid_held[SKID_DEPTH+:SKID_DEPTH] & skid_write_sel[SKID_DEPTH+:SKID_DEPTH]),
+    |(skid_held[0+:SKID_DEPTH] & skid_write_sel[0+:SKID_DEPTH])
+  };
+
+  wire [1:0] skid_same_sel = {
+    skid_read_sel[SKID_DEPTH+:SKID_DEPTH] == skid_write_sel[SKID_DEPTH+:SKID_DEPTH],
+    skid_read_sel[0+:SKID_DEPTH] == skid_write_sel[0+:SKID_DEPTH]
+  };
+
   wire skid_onehot = $onehot(
       skid_read_sel[0+:SKID_DEPTH]
   ) && $onehot(
@@ -118,9 +135,19 @@ module prs_wf_rob_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !flight_full);
 
   // SINGLE-PORT BANKS
-  a_skid_never_refuses :
+  // A beat pushed into a full skid needs the head to leave in the same cycle.
+  a_skid_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ((skid_push[0] && !skid_in_ready[0]) || (skid_push[1] && !skid_in_ready[1])) == 1'b0);
+      (skid_push & ~skid_pop & skid_full) == 2'b00);
+
+  a_skid_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) (skid_pop & skid_empty) == 2'b00);
+
+  // The held entries run from the read pointer up to the write pointer.
+  a_skid_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((skid_empty | skid_head_held) == 2'b11) && ((skid_full | ~skid_tail_held) == 2'b11)
+      && ((skid_empty | skid_full) == skid_same_sel));
 
   a_skid_pointers_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) skid_onehot);
@@ -165,7 +192,8 @@ bind prs_wf_rob prs_wf_rob_chk #(
     .bank_write    (prs_wf_bank_write),
     .bank_waddr    ({prs_wf_bank_waddr[1], prs_wf_bank_waddr[0]}),
     .skid_push     ({g_bank[1].push, g_bank[0].push}),
-    .skid_in_ready ({g_bank[1].skid_in_ready, g_bank[0].skid_in_ready}),
+    .skid_pop      ({g_bank[1].pop, g_bank[0].pop}),
+    .skid_held     ({g_bank[1].skid_held, g_bank[0].skid_held}),
     .skid_read_sel ({g_bank[1].skid_read_sel, g_bank[0].skid_read_sel}),
     .skid_write_sel({g_bank[1].skid_write_sel, g_bank[0].skid_write_sel})
 );

@@ -126,38 +126,34 @@
     end
 
     for (b = 0; b < 2; b = b + 1) begin : g_skid
-      wire [2:0] held = `WF_ROB.g_bank[b].skid_held;
-      wire [2:0] read_sel = `WF_ROB.g_bank[b].skid_read_sel;
-      wire [2:0] write_sel = `WF_ROB.g_bank[b].skid_write_sel;
-      wire [11:0] entries = `WF_ROB.g_bank[b].skid_entries;
-      wire [1:0] held_count = {1'b0, held[0]} + {1'b0, held[1]} + {1'b0, held[2]};
-      wire [2:0] read_next = {read_sel[1:0], read_sel[2]};
-      wire [2:0] read_after = {read_next[1:0], read_next[2]};
+      wire [1:0] held = `WF_ROB.g_bank[b].skid_held;
+      wire [1:0] read_sel = `WF_ROB.g_bank[b].skid_read_sel;
+      wire [1:0] write_sel = `WF_ROB.g_bank[b].skid_write_sel;
+      wire [7:0] entries = `WF_ROB.g_bank[b].skid_entries;
+      wire [1:0] read_next = {read_sel[0], read_sel[1]};
 
       i_skid_pointers :
       assert property (@(posedge clk)
-          !rst_n || (((read_sel == 3'b001) || (read_sel == 3'b010) || (read_sel == 3'b100))
-          && (write_sel == ((held_count == 2'd1) ? read_next
-          : (held_count == 2'd2) ? read_after : read_sel))
-          && (held == ((held_count == 2'd0) ? 3'b000 : (held_count == 2'd1) ? read_sel
-          : (held_count == 2'd2) ? (read_sel | read_next) : 3'b111))));
+          !rst_n || (((read_sel == 2'b01) || (read_sel == 2'b10))
+          && (write_sel == ((held == read_sel) ? read_next : read_sel))
+          && ((held == 2'b00) || (held == read_sel) || (held == 2'b11))));
 
-      for (k = 0; k < 3; k = k + 1) begin : g_held
+      for (k = 0; k < 2; k = k + 1) begin : g_held
         wire [1:0] addr = entries[k*4+2+:2];
         wire [1:0] data = entries[k*4+:2];
 
         i_skid_data :
         assert property (@(posedge clk)
             !(rst_n && held[k]) || (live[{addr, b[0]}] && (data == symbol({addr, b[0]}))));
-
-        i_skid_unique :
-        assert property (@(posedge clk)
-            !(rst_n && held[k] && held[(k+1)%3] && (addr == entries[((k+1)%3)*4+2+:2])));
       end
+
+      i_skid_unique :
+      assert property (@(posedge clk)
+          !(rst_n && (held == 2'b11) && (entries[2+:2] == entries[6+:2])));
 
       for (e = 0; e < 4; e = e + 1) begin : g_match
         assign in_skid[e*2+b] = (held[0] && (entries[2+:2] == e))
-            || (held[1] && (entries[6+:2] == e)) || (held[2] && (entries[10+:2] == e));
+            || (held[1] && (entries[6+:2] == e));
       end
     end
 

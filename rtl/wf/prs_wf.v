@@ -127,6 +127,7 @@ module prs_wf (
       .rst_n             (rst_n),
       .prs_wf_flush      (prs_seq_flush),
       .prs_wf_flush_req  (prs_seq_flush_req),
+      .prs_wf_r_ready    (m_axi_w_rready),
       .prs_wf_cmd_valid  (prs_seq_wf_valid),
       .prs_wf_cmd_ready  (prs_wf_cmd_ready),
       .prs_wf_cmd_slot   (prs_seq_wf_slot),

@@ -12,10 +12,11 @@ module prs_wf_issue #(
     input wire rst_n,
     input wire prs_wf_flush,
     input wire prs_wf_flush_req,
+    input wire prs_wf_r_ready,
 
     // JOB COMMANDS
     input  wire                prs_wf_cmd_valid,
-    output reg                 prs_wf_cmd_ready,
+    output wire                prs_wf_cmd_ready,
     input  wire                prs_wf_cmd_slot,
     input  wire [2*ADDR_W-1:0] prs_wf_job_addr,   // W_ADDR of job slots 0 and 1
     input  wire [ 2*LEN_W-1:0] prs_wf_job_len,    // W_LEN of job slots 0 and 1
@@ -98,18 +99,19 @@ module prs_wf_issue #(
   wire prs_wf_next_valid_d = (prs_wf_cmd_take && !prs_wf_cmd_direct)
       || (prs_wf_next_valid && !prs_wf_job_load);
 
+  // The R ready is low in reset and high on every later cycle, so it holds the
+  // command ready low in reset without a flop of its own.
+  assign prs_wf_cmd_ready = !prs_wf_next_valid && prs_wf_r_ready;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prs_wf_next_valid <= 1'b0;
       prs_wf_next_slot  <= 1'b0;
-      prs_wf_cmd_ready  <= 1'b0;
     end else if (prs_wf_flush) begin
       prs_wf_next_valid <= 1'b0;
       prs_wf_next_slot  <= 1'b0;
-      prs_wf_cmd_ready  <= 1'b1;
     end else begin
       prs_wf_next_valid <= prs_wf_next_valid_d;
-      prs_wf_cmd_ready  <= !prs_wf_next_valid_d;
       if (prs_wf_cmd_take) begin
         prs_wf_next_slot <= prs_wf_cmd_slot;
       end

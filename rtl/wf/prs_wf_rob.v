@@ -8,8 +8,7 @@ module prs_wf_rob #(
     parameter integer BEAT_W      = 4,
     parameter integer ID_W        = 2,
     parameter integer DATA_W      = 512,
-    parameter integer SKID_DEPTH  = 3,
-    parameter integer SKID_CNT_W  = 3
+    parameter integer SKID_DEPTH  = 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -47,7 +46,6 @@ module prs_wf_rob #(
   localparam integer BANK_DEPTH = ENTRIES / 2;
   localparam integer BANK_AW = ENTRY_W - 1;
   localparam integer SKID_W = BANK_AW + DATA_W;
-  localparam [SKID_CNT_W-1:0] SKID_FULL = SKID_DEPTH[SKID_CNT_W-1:0];
   localparam [SKID_DEPTH-1:0] SKID_FIRST = {{(SKID_DEPTH - 1) {1'b0}}, 1'b1};
   localparam integer FLIGHT_W = $clog2(FLIGHT + 1);
   localparam [FLIGHT_W-1:0] FLIGHT_MAX = FLIGHT[FLIGHT_W-1:0];
@@ -169,9 +167,8 @@ module prs_wf_rob #(
 
   // PARITY BANKS
   // The drain wins a bank conflict and the losing beat waits in its bank's
-  // skid. A skid about to overflow wins instead, so no beat is ever dropped.
-  // Each press costs a drain cycle. Two-entry skids pressed on 2 to 3% of
-  // cycles when the port ran ahead of the drain, so the skids hold three.
+  // skid. A full skid wins instead when another beat arrives, so no beat is
+  // ever dropped. Each press costs a drain cycle.
   wire [1:0] prs_wf_bank_block;
   // The bank writes are read by the checker.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -191,21 +188,17 @@ module prs_wf_rob #(
 
       // SKID
       // Each entry loads whole on its own gated clock, and one-hot pointers make
-      // the bank write data one AND-OR of the held entries and the s2 beat. The
-      // skid presses one entry early, so it never takes a beat while full.
+      // the bank write data one AND-OR of the held entries and the s2 beat. A
+      // full skid presses when a beat arrives, and the beat takes the freed entry.
       reg [SKID_DEPTH-1:0] skid_held;
       reg [SKID_DEPTH-1:0] skid_read_sel;
       reg [SKID_DEPTH-1:0] skid_write_sel;
       wire [SKID_DEPTH*SKID_W-1:0] skid_entries;
       wire [SKID_DEPTH-1:0] skid_match;
       wire [SKID_DEPTH-1:0] skid_head_sel = skid_read_sel & skid_held;
-      wire [SKID_CNT_W-1:0] skid_count;
       wire skid_valid = |skid_held;
-      // A full skid always writes, so it never refuses a beat (see the checker).
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire skid_in_ready = (skid_count != SKID_FULL);
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire skid_press = (skid_count == SKID_FULL) || ((skid_count == SKID_FULL - 1'b1) && in_valid);
+      wire skid_full = &skid_held;
+      wire skid_press = skid_full && in_valid;
       wire drain_here = prs_wf_drain_req && (prs_wf_drain_bank == bank);
       wire candidate = skid_valid || in_valid;
       wire write = candidate && (!drain_here || skid_press);
@@ -215,20 +208,15 @@ module prs_wf_rob #(
       wire [BANK_AW-1:0] write_addr = write_entry[DATA_W+:BANK_AW];
       wire [DATA_W-1:0] write_data = write_entry[DATA_W-1:0];
 
-      reg [SKID_CNT_W-1:0] held_sum;
       integer held_index;
 
       always @(*) begin
-        held_sum = {SKID_CNT_W{1'b0}};
         write_entry = {in_addr, prs_wf_w_data_s2} & {SKID_W{!skid_valid}};
         for (held_index = 0; held_index < SKID_DEPTH; held_index = held_index + 1) begin
-          held_sum = held_sum + {{(SKID_CNT_W - 1) {1'b0}}, skid_held[held_index]};
           write_entry = write_entry | (skid_entries[held_index*SKID_W+:SKID_W]
               & {SKID_W{skid_head_sel[held_index]}});
         end
       end
-
-      assign skid_count = held_sum;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -240,8 +228,9 @@ module prs_wf_rob #(
           skid_read_sel  <= SKID_FIRST;
           skid_write_sel <= SKID_FIRST;
         end else begin
-          skid_held <= (skid_held | (skid_write_sel & {SKID_DEPTH{push}}))
-              & ~(skid_read_sel & {SKID_DEPTH{pop}});
+          // Clear before set, because a press pops and pushes the same entry.
+          skid_held <= (skid_held & ~(skid_read_sel & {SKID_DEPTH{pop}}))
+              | (skid_write_sel & {SKID_DEPTH{push}});
           if (push) begin
             skid_write_sel <= {skid_write_sel[SKID_DEPTH-2:0], skid_write_sel[SKID_DEPTH-1]};
           end

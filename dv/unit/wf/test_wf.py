@@ -259,7 +259,7 @@ class Env:
             elif self.order == "same_bank":
                 # Beats for the bank whose skid holds most, so that skid fills and presses
                 rob = self.dut.u_rob
-                counts = [int(rob.g_bank[bank].skid_count.value) for bank in (0, 1)]
+                counts = [bin(int(rob.g_bank[bank].skid_held.value)).count("1") for bank in (0, 1)]
                 want = int(counts[1] > counts[0]) if any(counts) else self.last_parity
                 same = [b for b in ready_heads if (b.next % 2) == want]
                 burst = self.rng.choice(same or ready_heads)
