@@ -166,7 +166,7 @@ use the same columns.
        kept their slots while 16 bursts could not cover the latency.
      - high
      - 32 reorder slots in the same macros, with at most 16 bursts in flight,
-       and three-entry bank skids.
+       and two-entry bank skids.
      - ``test_port_engine_idle`` (top level), ``test_port_idle_reordered`` (weight fetch unit testbench), ``make model``
    * - CR-03
      - ``s_axil_rready`` to ``s_axil_arready`` and ``s_axil_awvalid`` to

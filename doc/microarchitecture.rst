@@ -587,7 +587,7 @@ Burst k of the weight stream takes ID k mod 4 and reorder slot k mod 32. It
 is issued only when that slot has drained and fewer than 16 bursts are still
 waiting for their last beat, so each ID's queue reduces to a lap count. R
 beats are written at (slot, beat) through two beat-parity banks with a
-three-entry skid each, and the drain reads the head slot in issue order. The
+two-entry skid each, and the drain reads the head slot in issue order. The
 weight fetch counts the beats of each burst itself. RLAST is only checked by
 an assertion. A beat can be drained once it has passed the R register and is
 neither in the write stage nor in its bank's skid. The drain slot is the
@@ -597,6 +597,17 @@ because the decoder reads no other, so an error beat reaches the decoder as
 SLVERR. ``prs_wf_idle`` means that no burst is outstanding on the port.
 It is registered, so it follows the last beat by one cycle. A flush does not
 wait for the drain, and beats not yet drained are discarded.
+
+A bank has one port, so a beat in the write stage and a drain read of the
+same bank conflict. The drain wins, and the beat waits in its bank's skid.
+A skid writes its oldest beat to the bank on every cycle in which the drain
+does not read that bank, so a beat passes through the skid in one cycle
+when the bank is free. When the skid holds two beats and a third arrives,
+the skid writes its oldest beat even if the drain wants the bank, and the
+new beat takes the freed entry. The drain then waits one cycle. A skid
+therefore never holds more than two beats and ``RREADY`` never falls. The
+skid control clears the popped entry before it sets the pushed one, because
+a full skid pops and pushes the same entry in a cycle with a press.
 
 Drained beats wait in a three-entry output queue whose head entry drives the
 beat stream. The drain reads a bank only while the queue and the read in

@@ -232,6 +232,17 @@ testbench. With ``prs_wf_rob_chk`` left out of the copy's checker list, so
 that its own assertions do not stop the run first, ``a_nothing_unaccepted``
 of ``prs_wf_chk`` fails in the first test at 21 ns.
 
+The invariants describe two-entry skids (``i_skid_pointers``,
+``i_skid_data``, ``i_skid_unique``). The bound checker of the reorder buffer
+asserts that a skid never takes a beat while full without writing its oldest
+one (``a_skid_no_overflow``), never pops while empty
+(``a_skid_no_underflow``), and that its held entries run from the read
+pointer to the write pointer (``a_skid_ring``). The two-entry skids were
+proved equal at the ports to the earlier three-entry ones by an sby miter
+(``abc pdr``, no depth bound) at 4 slots, 2 IDs, 2-beat bursts and 2-bit
+data, where only bank 0 can fill. A miter at 8 slots, 4 IDs and 4-beat
+bursts did not finish in 1,800 s.
+
 ``make model`` (rumur 2025.02.02) was run again after these changes. The
 reorder model explored 261,120 states and the tile buffer model 16,033
 states, both without error, in about 10 s each. The models describe the
