@@ -461,3 +461,58 @@ use the same columns.
        valid), the unit testbenches of act, cor and dq at both widths and
        builds, ``make test-top-l24``, M33 (eqy) and M35, now in the wrapper
 
+   * - CR-29
+     - The activation writer writes whole 32-byte words, and a job's region
+       started wherever the previous job's B * K ended. A job of
+       B * K = 65,536 queued behind one of B * K = 144 wrapped onto its own
+       first word, and its last word replaced bytes 16 to 31 of token 0, so
+       rows 256 to 511 came out wrong. Two jobs whose B * K summed to
+       65,536 corrupted the older one the same way.
+     - high
+     - Every job's region is B * K rounded up to whole words. The fetch
+       reserves and the table builder frees the rounded size, and the
+       writer moves to the next word at a job end. ``a_write_reserved`` and
+       ``a_write_own_region`` check every written word against its job's
+       region.
+     - ``test_job_end_word`` and ``test_ring_exactly_full`` in the
+       activation unit testbench, ``test_scratchpad_odd_sweep`` in
+       ``make test`` and the two ``test_long_scratchpad_*`` tests under
+       ``PRS_LONG=1`` (each fails on the byte-exact regions), and the table
+       builder testbench's exact free count
+   * - CR-30
+     - The reorder buffer's bank skids were three entries deep, but the
+       press came one entry early, so the third entry (about 1,040 flops)
+       was never written and the never-refuses assertion could not fire.
+       Held bits were set before they were cleared, which a two-entry ring
+       would turn into a lost beat.
+     - low
+     - Two-entry skids that press when full and a beat arrives, with the
+       popped entry cleared before the pushed one is set. The duplicate
+       command-ready flop of the issue stage is gone.
+     - sby miter of the old and new reorder buffer (``abc pdr``, reduced
+       parameters), ``make -C formal/wf``, the weight fetch testbench
+       (``test_skid_press``) and ``a_skid_no_overflow``, ``a_skid_ring``
+   * - CR-31
+     - The dequantize pair store's read ahead of a straddling operation was
+       never reached with the array's bundle order, and its cover point was
+       waived rather than its reason checked. The chain latency was written
+       in two modules, so a mismatch with the step latency would have been
+       silent.
+     - low
+     - The read ahead is removed and ``a_straddle_held`` asserts that the
+       lower word is always held. The latencies and widths come from
+       ``prs_dq_defs.vh``, checked by ``a_step_latency`` and
+       ``a_return_meets_step``.
+     - equivalence of ``prs_dq_issue`` under the assertion (yosys
+       ``equiv_induct``, build D), the dequantize testbench at both widths
+       and builds, ``make test-top-l24``
+   * - CR-32
+     - The tiler's reciprocal constants were said to be checked over their
+       whole range by a test that does not exist, and the decoder divided a
+       signal by a parameter.
+     - low
+     - ``prs_seq_recip_chk`` checks each constant over its whole range at
+       time zero and the tiler checker holds every tile to that range. The
+       decoder selects per-packing constants.
+     - every top-level run (the checker stops the simulator at time zero
+       when a constant is wrong), the decoder testbench
