@@ -125,9 +125,10 @@ Test plan
        trit +1, the bound checkers ``prs_*_bound_chk`` on every accumulator
        and partial sum (limits in the microarchitecture note, "Accumulator
        bounds"),
-       ``make formal`` (no weight beat lost, duplicated or reordered:
-       unbounded through the weight fetch and the tile buffer, bounded
-       through the decoder and gearbox), ``make model`` (reorder and tile buffer
+       ``make formal`` (no weight beat lost, duplicated or reordered: unbounded
+       through the weight fetch, the tile buffer and the gearbox at 24 lanes,
+       unbounded at 96 lanes but for the gearbox queue, and bounded through the
+       decoder), ``make model`` (reorder and tile buffer
        protocols)
 
 Weight fetch proof
@@ -270,7 +271,7 @@ replaced by a stand-in (``prs_dec_gearbox_free.v``) whose ready is a free
 input on every cycle and which sends no lane rows. ``prs_dec`` reads nothing
 of the gearbox but its ready, so the stand-in shows the decoder every ready
 pattern the gearbox could show and more. What the gearbox harness assumes
-about its pushes is exactly what the decoder harness asserts:
+about its pushes is what the decoder harness asserts:
 
 - a push comes only while the gearbox is ready,
 - every push but the last of a tile carries a full sub-beat of its packing
@@ -296,11 +297,16 @@ The choice, its hold and its order assumption are in
 each packed with its most significant field first so that unsigned order is
 stream order. The tile buffer harness can use the same include.
 
-Only the first trit of each group is observed, so the bit-level model keeps
-two of the eight bits of each group in the queue, the skid and the sub-rows.
-The widths stay at 512-bit beats and 96 or 24 lanes, as ``LANES`` = 24 is the
-narrowest width the RTL takes. The decoder is built as build D, so offset and
-residual beats are not part of the proof.
+The gearbox harness holds two more inputs in the same way for its induction:
+a watched group (tile, row and group, inside its tile like the tags) and a
+watched lane (0 to 95). They need no order and are held in the harness
+itself.
+
+Only the first trit of each group is observed. The widths stay at 512-bit
+beats and 96 or 24 lanes, as ``LANES`` = 24 is the narrowest width the RTL
+takes (``SUBS`` = 96 / ``LANES`` must fit the two-bit sub-row count). The
+decoder is built as build D, so offset and residual beats are not part of
+the proof.
 
 Properties
 ~~~~~~~~~~
@@ -315,6 +321,15 @@ Properties
      - at every lane row taken, the lanes showing a tag are exactly the lane
        of that tag's group (row r at lane row r, or r / 3 in lane third
        r mod 3 when a row has 32 groups or fewer), and none outside it
+     - ``symbol_first_placed``, ``symbol_second_placed``
+   * - ``a_watch_placed``
+     - at the lane row taken that holds the watched group, its lane shows the
+       first tag, the second tag or no tag, as the group is the first
+       tagged group, the second or neither
+     - ``symbol_first_placed``, ``symbol_second_placed``
+   * - ``a_lane_free``
+     - at every lane row taken in which no group falls on the watched lane,
+       that lane shows no tag
      - ``symbol_first_placed``, ``symbol_second_placed``
    * - ``a_tag_order``
      - the second tag never leaves before the first
@@ -332,6 +347,14 @@ Properties
      - none, ``status_clean`` checks only that a clean status has no
        location
 
+``a_watch_placed`` and ``a_lane_free`` are the forms of ``a_tag1_placed``
+and ``a_tag2_placed`` that the induction proves. Every lane of a lane row
+either holds exactly one group of its tile or holds none. Because the watched
+group and lane are arbitrary, the two properties hold for every group and
+every lane, and together they give the tag lanes of every lane row exactly as
+``a_tag1_placed`` and ``a_tag2_placed`` state them. The bounded runs and the
+covers check ``a_tag1_placed`` and ``a_tag2_placed`` directly.
+
 Because the tagged positions are arbitrary, a group that is lost, doubled or
 moved shows up as a tag in a wrong lane or a missing tag for some choice of
 positions. A group that never leaves because the decoder stalls is not
@@ -347,12 +370,11 @@ leave before the last sub-beat of its beat.
 Gearbox induction
 ~~~~~~~~~~~~~~~~~
 
-The gearbox properties are proved by k-induction (``smtbmc bitwuzla``,
-sby depth 2) with strengthening invariants in
-``prs_dec_gearbox_invariants.svh``. In an earlier form, one induction over
-all invariants did not finish in ten minutes, so the harness parameter
-``STAGE`` splits them in three proofs. Each stage assumes the facts of the stages before it, which is
-sound because those stages show that every reachable state meets them.
+The gearbox properties are proved by k-induction (``smtbmc bitwuzla``, sby
+depth 2) with strengthening invariants in ``prs_dec_gearbox_invariants.svh``.
+The harness parameter ``STAGE`` splits them in four proofs. Each stage
+assumes the facts of the stages before it, which is sound because those
+stages show that every reachable state meets them.
 
 .. list-table::
    :header-rows: 1
@@ -365,25 +387,35 @@ sound because those stages show that every reachable state meets them.
        started less tiles finished, the shape slots and their pointers hold
        the started tiles not yet finished, the registered need of the head
        sub-row and of the next shape, the rows left, the queue count equals
-       the groups pushed less the groups taken (``i_queue_count``)
+       the groups pushed less the groups taken (``i_queue_count``), and the
+       tags and the watched group lie inside their tiles
      - the push rules
-   * - 1, queue facts
-     - each tag is in the queue exactly while the counts say so, at its
-       stream position less the groups taken, and no other queue place below
-       the count holds a tag (``i_queue_place*``, ``i_queue_tag*``,
-       ``i_mark*``)
+   * - 1, place facts
+     - the watched group is in the queue exactly while the counts say so,
+       at its stream position less the groups taken (``i_watch_place``), the
+       offered lane row, the skid and the lane row being built are the next
+       ones the harness counts (``i_row_position``, ``i_skid_behind``), and
+       ``a_tag_order``, ``a_row_from_tile`` and ``a_row_tile_end``
      - stage 0
-   * - 2, lane-row facts and checks
-     - the offered lane row, the skid and the sub-rows built so far hold the
-       tags of the lane rows the harness counts next, the lane row being
-       built is the one after them, and the properties above
+   * - 2, queue fact
+     - the queue place of the watched group holds its tag, or no tag when it
+       is neither tagged group (``i_watch_queue``)
      - stages 0 and 1
+   * - 3, lane-row facts
+     - the watched group shows its tag in its lane of the offered lane row,
+       the skid and the sub-rows built so far, the watched lane shows no tag
+       there where no group falls on it, and ``a_watch_placed`` and
+       ``a_lane_free``
+     - stages 0, 1 and 2
 
-The queue facts use two helpers. Each tag carries its number in the order of
-all groups pushed, fixed once pushed, and its queue place is that number less
-the groups popped. A copy of the queue's tag bits in the harness moves with
-the same pop and fill as the queue. Stage 3 has the properties alone and is
-used for the bounded runs and the covers.
+The induction and cover tasks give the solver the word-level model, and the
+``abc`` tasks map it to single bits first. The queue place of the watched
+group is a harness register, loaded with the count kept plus the group's
+offset when the group is pushed and lowered by every pop, so each fact reads
+one queue place and one lane. An earlier form of stage 2 stated the tag bits
+of every queue place against a harness copy of the queue, and it did not
+finish within the time limit at either width. Stage 4 has the whole-row checks
+alone and is used for the bounded runs and the covers.
 
 Results
 ~~~~~~~
@@ -402,114 +434,162 @@ Results
      - ``smtbmc bitwuzla`` k-induction, stage 0
      - 2
      - pass, unbounded
-     - 79 s
+     - 130 s
    * - ``gearbox_shape_l24``
      - 24
      - ``smtbmc bitwuzla`` k-induction, stage 0
      - 2
      - pass, unbounded
-     - 72 s
-   * - ``gearbox_queue_l96``
+     - 120 s
+   * - ``gearbox_place_l96``
      - 96
      - ``smtbmc bitwuzla`` k-induction, stage 1
+     - 2
+     - pass, unbounded
+     - 177 s
+   * - ``gearbox_place_l24``
+     - 24
+     - ``smtbmc bitwuzla`` k-induction, stage 1
+     - 2
+     - pass, unbounded
+     - 165 s
+   * - ``gearbox_queue_l96``
+     - 96
+     - ``smtbmc bitwuzla`` k-induction, stage 2
      - 2
      - undecided, stopped at the time limit
      - 601 s
    * - ``gearbox_queue_l24``
      - 24
-     - ``smtbmc bitwuzla`` k-induction, stage 1
+     - ``smtbmc bitwuzla`` k-induction, stage 2
      - 2
-     - undecided, stopped at the time limit
-     - 601 s
+     - pass, unbounded
+     - 67 s
    * - ``gearbox_rows_l96``
      - 96
-     - ``smtbmc bitwuzla`` k-induction, stage 2
+     - ``smtbmc bitwuzla`` k-induction, stage 3
      - 2
-     - pass, unbounded if stage 1 holds
-     - 289 s
+     - pass, unbounded if stage 2 holds
+     - 28 s
    * - ``gearbox_rows_l24``
      - 24
-     - ``smtbmc bitwuzla`` k-induction, stage 2
+     - ``smtbmc bitwuzla`` k-induction, stage 3
      - 2
-     - pass, unbounded if stage 1 holds
-     - 195 s
+     - pass, unbounded
+     - 23 s
    * - ``gearbox_bmc_l96``
      - 96
-     - ``abc bmc3``, stage 3
+     - ``abc bmc3``, stage 4
      - 6
      - pass
-     - 123 s
+     - 205 s
    * - ``gearbox_bmc_l24``
      - 24
-     - ``abc bmc3``, stage 3
+     - ``abc bmc3``, stage 4
      - 8
      - pass
-     - 116 s
+     - 217 s
    * - ``gearbox_cover_l96``
      - 96
-     - ``smtbmc yices`` cover, stage 3
+     - ``smtbmc yices`` cover, stage 4
      - 24
      - every cover reached
-     - 59 s
+     - 22 s
    * - ``gearbox_cover_l24``
      - 24
-     - ``smtbmc yices`` cover, stage 3
+     - ``smtbmc yices`` cover, stage 4
      - 24
      - every cover reached
-     - 90 s
+     - 11 s
    * - ``front_bmc_l96``
      - 96
      - ``abc bmc3``
      - 7
      - pass
-     - 125 s
+     - 253 s
    * - ``front_bmc_l24``
      - 24
      - ``abc bmc3``
      - 8
      - pass
-     - 89 s
+     - 180 s
+   * - ``front_count_l96``
+     - 96
+     - ``smtbmc bitwuzla``, ``TAGS`` = 0
+     - 11
+     - pass
+     - 86 s
+   * - ``front_count_l24``
+     - 24
+     - ``smtbmc bitwuzla``, ``TAGS`` = 0
+     - 11
+     - pass
+     - 57 s
+   * - ``front_deep_l24``
+     - 24
+     - ``smtbmc bitwuzla``, ``MAX_ROWS`` = 1
+     - 10
+     - pass
+     - 604 s
    * - ``front_cover_l96``
      - 96
      - ``smtbmc yices`` cover
      - 16
      - every cover reached
-     - 95 s
+     - 54 s
    * - ``front_cover_l24``
      - 24
      - ``smtbmc yices`` cover
      - 16
      - every cover reached
-     - 72 s
+     - 36 s
 
 A run to depth n checks steps 0 to n - 1. The induction tasks check the base
 case to depth 2 and an induction step of one transition (sby depth 2). The
-times were measured with ``make -C formal/dec`` on the shared machine, two
-tasks at a time, at a load average between 16 and 26 on six cores. Each task
-stops at 600 s, and a failed induction step, a cover not reached, an
-undecided result or the time limit makes sby exit non-zero, which fails the
-target. ``make formal`` runs the shape stages and the bounded runs
-(``CHECKS`` in ``formal/dec/Makefile``). The queue stage does not finish,
-the lane-row stage rests on it, and the cover runs only measure the reuse
-cycle, so these run by name only.
+``front_count`` tasks build the decoder harness with ``TAGS`` = 0, which
+leaves out ``a_push_tags`` and keeps every other decoder property. The times
+were measured on the shared machine at a load average between 15 and 21 on
+eight cores, with up to three tasks at a time: the tasks of ``CHECKS`` in one
+run of ``make -C formal/dec -j3``, the others by name. Each task stops at 600
+s (``front_deep_l24`` at 1,200 s), and a failed induction step, a cover not
+reached, an undecided result or the time limit makes sby exit non-zero, which
+fails the target.
 
-The gearbox is therefore not proved unbounded. Stages 0 and 2 are unbounded
-at both widths, but stage 2 rests on the queue facts of stage 1, which are
-undecided at the time limit. Separate runs at 24 lanes showed that the shape
-facts alone prove in about a minute, and that each part of the queue facts
-(the tag places against the counts, or the tag bits against the harness copy
-and the order numbers, each with the other facts assumed) ran for more than
-four minutes without a result before we stopped them. Without that
-assumption the gearbox is checked only by the bounded runs
-``gearbox_bmc_l96`` and ``gearbox_bmc_l24``.
+``make formal`` runs the tasks in ``CHECKS`` of ``formal/dec/Makefile``: every
+gearbox stage at both widths except the queue stage at 96 lanes,
+``gearbox_bmc_l96``, and the decoder's ``front_bmc`` and ``front_count`` tasks
+at both widths. Together they took 1,491 s of task time, and ``make -C
+formal/dec -j3`` took 527 s. ``gearbox_queue_l96``, ``gearbox_bmc_l24``,
+``front_deep_l24`` and the cover tasks run by name only.
+
+At 24 lanes the gearbox is proved unbounded: all four stages pass, so the
+properties hold on every reachable state for streams of up to seven tiles, in
+which each shape slot is used three times or more. The harness counts tiles
+from reset, so longer streams are not covered, but the gearbox keeps no state
+of a tile beyond its shape slot, the queue and the lane rows in flight. At 96
+lanes stages 0, 1 and 3 pass, but stage 3 assumes the queue fact of stage 2,
+which is undecided at the time limit. The queue logic is the same code at both
+widths with a queue of ``2 * LANES`` groups (48 or 192 places), and only its
+width differs, so we take the 24-lane proof as evidence for the 96-lane queue,
+not as a proof of it. The lane placement at 96 lanes (three lane-third runs,
+one sub-row per lane row, the skid holding a whole lane row) is proved by
+stage 3 on top of that queue fact. Without it the 96-lane gearbox is checked
+by ``gearbox_bmc_l96`` to depth 6.
+
+Separate runs of the 96-lane queue stage with ``smtbmc yices``, with the
+model mapped to single bits before the solver, and with ``abc pdr`` on the
+queue fact alone also stopped without a result after 5 to 10 minutes.
 
 We take a full reuse cycle of the gearbox as a full queue of ``2 * LANES``
 groups, a lane row waiting in the skid and a third tile whose shape reuses
 the first shape slot, and for the decoder as a full input buffer, a packing
 change between the tags and a third tile through the command and tile
-registers. The cover tasks (``smtbmc yices``) reach these at the steps
-below. A starred step lies within the depth of the bounded run of the same
-harness and width.
+registers. The cover tasks reach these at the steps below. A starred step
+lies within the depth of the ``bmc`` run of the same harness and width, and a
+step marked c lies within the ``front_count`` runs, and at 24 lanes within
+``front_deep_l24``. A cover run of the decoder harness with ``MAX_ROWS`` = 1
+reached the full input buffer and the packing change at step 7 and the third
+tile at step 9, as with four rows.
 
 .. list-table::
    :header-rows: 1
@@ -542,28 +622,35 @@ harness and width.
    * - third tile (gearbox shape slot or tile command reused)
      - 6
      - 15
-     - 9
-     - 9
+     - 9 c
+     - 9 c
    * - full input buffer
      -
      -
      - 7
      - 7 *
 
-At 96 lanes the gearbox reaches the queue, the skid and the packing change
-at step 5, inside the bounded run, and the third tile at step 6, one step
-past it. At 24 lanes the third tile comes at step 15, so the bounded run to
-depth 8 covers the full queue but not the skid or the packing change. A gearbox run to depth 7 at
-96 lanes was stopped after 12 minutes in an earlier form of the harness. In
-the decoder harness the third tile is reached at step 9 at both widths and
-the bounded runs stop at depth 7 (96 lanes) and 8 (24 lanes). A run at 96
-lanes to depth 8 reached the time limit in step 7. Runs at 24 lanes to
-depth 10 finished
-step 7 after 105 s (``abc bmc3``) and 127 s (``smtbmc bitwuzla``), and we
-stopped both in step 8, after about 8 and 4 minutes.
-So no bounded run covers a full reuse cycle, and the third tile is checked in
-full at 24 lanes only by the simulation assertions above and, for the
-gearbox, by the conditional induction of stage 2.
+The gearbox needs no bounded depth at 24 lanes, because its proof is
+unbounded there, and ``gearbox_bmc_l24`` runs by name only. At 96 lanes
+``gearbox_bmc_l96`` to depth 6 reaches the full queue, the skid and the
+packing change but not the third tile at step 6.
+
+In the decoder harness the third tile is reached at step 9 at both widths. The
+``front_count`` runs go to depth 11, one step past it, with every decoder
+property except ``a_push_tags``. The tag check is bounded by ``front_bmc_l96``
+(depth 7) and ``front_bmc_l24`` (depth 8), which cover the full input buffer
+and the packing change but not the third tile. Past the third tile it is
+checked only by ``front_deep_l24``, which runs the whole decoder harness at 24
+lanes to depth 10 with tiles of one row (``MAX_ROWS`` = 1) and stops at 1,200
+s rather than 600 s. It takes about ten minutes, so it runs by name only. Runs
+of the whole harness at 24 lanes to depth 10 with up to four rows did not
+finish step 8: ``smtbmc bitwuzla`` was stopped after about six minutes in that
+step, and ``abc bmc3``, which took 194 s for step 7, after about two and a
+half. A form of the harness that counts the beat offsets up rather than
+multiplying them did not finish step 8 within two minutes either and was not
+pursued. The decoder has no unbounded proof, and the push data of tiles with
+more than one row past the reuse cycle is checked only by the simulation
+assertions of ``prs_dec_chk``.
 
 Tile buffer proof
 -----------------
@@ -769,10 +856,20 @@ copies of the tree. They are not rows of the planted test bug table.
 
 - The gearbox places every lane from the head of its queue, ignoring the
   lanes a packed lane third skips (``head`` for ``shifted`` in the lane
-  placement). ``gearbox_bmc_l96`` fails ``a_tag1_placed`` at step 4.
+  placement). ``gearbox_bmc_l96`` fails ``a_tag1_placed`` at step 4, and
+  the induction step of ``gearbox_rows_l24`` and ``gearbox_rows_l96`` fails
+  (``i_part_watch`` and ``i_out_watch``).
+- The first sub-row register loads the placed lanes even while a lane row
+  waits in the skid (``first_part <= lanes``). The induction step of
+  ``gearbox_rows_l24`` fails ``i_part_watch`` and that of
+  ``gearbox_rows_l96`` fails ``a_watch_placed``. ``gearbox_bmc_l96`` to
+  depth 6 does not catch it.
 - The decoder pushes a full sub-beat count on the last beat of a tile
   (``sub_count`` without the ``sub_end`` case). ``front_bmc_l96`` fails
-  ``a_push_count`` at step 6.
+  ``a_push_count`` at step 6, and so does ``front_count_l96``.
+
+A failed induction step is not a trace from reset, but it leaves the task
+undecided, which fails ``make formal``.
 
 For the tile buffer, the tasks ``bmc_q1`` and ``bmc_q4`` (``smtbmc yices``,
 depth 13, two-bit lane row index, not part of ``make formal``) build the

@@ -1,28 +1,41 @@
 [tasks]
-bmc_l96 bmc l96
-bmc_l24 bmc l24
-cover_l96 cover l96
-cover_l24 cover l24
+bmc_l96 bmc d96
+bmc_l24 bmc d24
+count_l96 count c96
+count_l24 count c24
+cover_l96 cover d96
+cover_l24 cover d24
+deep_l24 deep e24
 
 [options]
 bmc: mode bmc
 bmc_l96: depth 7
 bmc_l24: depth 8
+count: mode bmc
+count: depth 11
 cover: mode cover
 cover: depth 16
-timeout 600
+deep: mode bmc
+deep: depth 10
+~deep: timeout 600
+deep: timeout 1200
 
 [engines]
 bmc: abc bmc3
+count: smtbmc bitwuzla
+deep: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-l96: read_slang -D PRS_FORMAL -G LANES=96 --top prs_dec_formal -I rtl/include -I formal/include rtl/common/prs_gated_reg.v rtl/dec/prs_dec_5t.v rtl/dec/prs_dec_unpack.v rtl/dec/prs_dec_meta.v rtl/dec/prs_dec_beat_buf.v prs_dec_gearbox_free.v rtl/dec/prs_dec.v prs_dec_formal.sv
-l24: read_slang -D PRS_FORMAL -G LANES=24 --top prs_dec_formal -I rtl/include -I formal/include rtl/common/prs_gated_reg.v rtl/dec/prs_dec_5t.v rtl/dec/prs_dec_unpack.v rtl/dec/prs_dec_meta.v rtl/dec/prs_dec_beat_buf.v prs_dec_gearbox_free.v rtl/dec/prs_dec.v prs_dec_formal.sv
+d96: read_slang -D PRS_FORMAL -G LANES=96 --top prs_dec_formal -I rtl/include -I formal/include rtl/common/prs_gated_reg.v rtl/dec/prs_dec_5t.v rtl/dec/prs_dec_unpack.v rtl/dec/prs_dec_meta.v rtl/dec/prs_dec_beat_buf.v prs_dec_gearbox_free.v rtl/dec/prs_dec.v prs_dec_formal.sv
+d24: read_slang -D PRS_FORMAL -G LANES=24 --top prs_dec_formal -I rtl/include -I formal/include rtl/common/prs_gated_reg.v rtl/dec/prs_dec_5t.v rtl/dec/prs_dec_unpack.v rtl/dec/prs_dec_meta.v rtl/dec/prs_dec_beat_buf.v prs_dec_gearbox_free.v rtl/dec/prs_dec.v prs_dec_formal.sv
+e24: read_slang -D PRS_FORMAL -G LANES=24 -G MAX_ROWS=1 --top prs_dec_formal -I rtl/include -I formal/include rtl/common/prs_gated_reg.v rtl/dec/prs_dec_5t.v rtl/dec/prs_dec_unpack.v rtl/dec/prs_dec_meta.v rtl/dec/prs_dec_beat_buf.v prs_dec_gearbox_free.v rtl/dec/prs_dec.v prs_dec_formal.sv
+c96: read_slang -D PRS_FORMAL -G LANES=96 -G TAGS=0 --top prs_dec_formal -I rtl/include -I formal/include rtl/common/prs_gated_reg.v rtl/dec/prs_dec_5t.v rtl/dec/prs_dec_unpack.v rtl/dec/prs_dec_meta.v rtl/dec/prs_dec_beat_buf.v prs_dec_gearbox_free.v rtl/dec/prs_dec.v prs_dec_formal.sv
+c24: read_slang -D PRS_FORMAL -G LANES=24 -G TAGS=0 --top prs_dec_formal -I rtl/include -I formal/include rtl/common/prs_gated_reg.v rtl/dec/prs_dec_5t.v rtl/dec/prs_dec_unpack.v rtl/dec/prs_dec_meta.v rtl/dec/prs_dec_beat_buf.v prs_dec_gearbox_free.v rtl/dec/prs_dec.v prs_dec_formal.sv
 prep -top prs_dec_formal
 flatten
 memory_map
-techmap
+bmc: techmap
 opt -fast
 setundef -anyseq
 

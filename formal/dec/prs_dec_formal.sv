@@ -3,6 +3,7 @@ module prs_dec_formal #(
     parameter integer BUILD_R  = 0,
     parameter integer LANES    = 96,
     parameter integer MAX_ROWS = 4,
+    parameter integer TAGS     = 1,  // 0 leaves out the data check of the pushes
     parameter integer TILE_W   = 3
 ) (
     input wire clk,
@@ -396,8 +397,12 @@ module prs_dec_formal #(
       ((dut.u_gearbox.in_group_count == push_groups_per_row) &&
        (dut.u_gearbox.in_packed == (push_groups_per_row <= 7'd32)) &&
        (dut.u_gearbox.in_rows == {6'd0, push_rows})));
-  a_push_tags :
-  assert property (@(posedge clk) !(rst_n && push) || ((trits_seen & counted) == trits_want));
+  generate
+    if (TAGS != 0) begin : g_tags
+      a_push_tags :
+      assert property (@(posedge clk) !(rst_n && push) || ((trits_seen & counted) == trits_want));
+    end
+  endgenerate
 
   // The stream is legal, so no tile reports an error.
   a_status_clean :

@@ -1,14 +1,16 @@
 [tasks]
 shape_l96 prove s0_l96
 shape_l24 prove s0_l24
-queue_l96 prove s1_l96
-queue_l24 prove s1_l24
-rows_l96 prove s2_l96
-rows_l24 prove s2_l24
-cover_l96 cover s3_l96
-cover_l24 cover s3_l24
-bmc_l96 bmc s3_l96
-bmc_l24 bmc s3_l24
+place_l96 prove s1_l96
+place_l24 prove s1_l24
+queue_l96 prove s2_l96
+queue_l24 prove s2_l24
+rows_l96 prove s3_l96
+rows_l24 prove s3_l24
+cover_l96 cover s4_l96
+cover_l24 cover s4_l24
+bmc_l96 bmc s4_l96
+bmc_l24 bmc s4_l24
 
 [options]
 prove: mode prove
@@ -34,10 +36,12 @@ s2_l96: read_slang -D PRS_FORMAL -G LANES=96 -G STAGE=2 --top prs_dec_gearbox_fo
 s2_l24: read_slang -D PRS_FORMAL -G LANES=24 -G STAGE=2 --top prs_dec_gearbox_formal -I rtl/include -I formal/include rtl/common/prs_gated_reg.v rtl/dec/prs_dec_gearbox.v prs_dec_gearbox_formal.sv
 s3_l96: read_slang -D PRS_FORMAL -G LANES=96 -G STAGE=3 --top prs_dec_gearbox_formal -I rtl/include -I formal/include rtl/common/prs_gated_reg.v rtl/dec/prs_dec_gearbox.v prs_dec_gearbox_formal.sv
 s3_l24: read_slang -D PRS_FORMAL -G LANES=24 -G STAGE=3 --top prs_dec_gearbox_formal -I rtl/include -I formal/include rtl/common/prs_gated_reg.v rtl/dec/prs_dec_gearbox.v prs_dec_gearbox_formal.sv
+s4_l96: read_slang -D PRS_FORMAL -G LANES=96 -G STAGE=4 --top prs_dec_gearbox_formal -I rtl/include -I formal/include rtl/common/prs_gated_reg.v rtl/dec/prs_dec_gearbox.v prs_dec_gearbox_formal.sv
+s4_l24: read_slang -D PRS_FORMAL -G LANES=24 -G STAGE=4 --top prs_dec_gearbox_formal -I rtl/include -I formal/include rtl/common/prs_gated_reg.v rtl/dec/prs_dec_gearbox.v prs_dec_gearbox_formal.sv
 prep -top prs_dec_gearbox_formal
 flatten
 memory_map
-techmap
+bmc: techmap
 opt -fast
 setundef -anyseq
 

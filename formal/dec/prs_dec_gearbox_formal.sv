@@ -3,7 +3,7 @@ module prs_dec_gearbox_formal #(
     parameter integer LANES    = 96,
     parameter integer MAX_ROWS = 4,
     parameter integer MAX_GROUPS = 96,
-    parameter integer STAGE = 3,  // proof stage, see STAGES
+    parameter integer STAGE = 4,  // proof stage, see STAGES
     parameter integer TILE_W   = 3
 ) (
     input wire clk,
@@ -23,7 +23,13 @@ module prs_dec_gearbox_formal #(
     input wire [       6:0] track_group1,
     input wire [TILE_W-1:0] track_tile2,
     input wire [       2:0] track_row2,
-    input wire [       6:0] track_group2
+    input wire [       6:0] track_group2,
+
+    // watched group and lane of the induction, held the same way
+    input wire [TILE_W-1:0] watch_tile,
+    input wire [       2:0] watch_row,
+    input wire [       6:0] watch_group,
+    input wire [       6:0] watch_lane
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -45,6 +51,16 @@ module prs_dec_gearbox_formal #(
   };
 
   `include "prs_formal_track.svh"
+
+  // The watched group and lane need no order, so they are held here.
+  reg [TILE_W+16:0] watch_held;
+
+  always @(posedge clk) begin
+    watch_held <= {watch_tile, watch_row, watch_group, watch_lane};
+  end
+
+  assume property (@(posedge clk)
+      !init_done || ({watch_tile, watch_row, watch_group, watch_lane} == watch_held));
 
   // TILES
   // A tile's shape is chosen at its first push. Every push but the last of a
@@ -80,6 +96,10 @@ module prs_dec_gearbox_formal #(
   assume property (@(posedge clk)
       !(push && first && push_tile == track_tile2) ||
       ((track_row2 < new_rows) && (track_group2 < new_groups)));
+  assume property (@(posedge clk)
+      !(push && first && push_tile == watch_tile) ||
+      ((watch_row < new_rows) && (watch_group < new_groups)));
+  assume property (@(posedge clk) watch_lane < 7'(PRS_SLICE_GROUPS));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -225,7 +245,7 @@ module prs_dec_gearbox_formal #(
   // or reordered group would break for some choice of the tracked positions.
   // Lane rows come only from pushed tiles, and the tile end tag matches.
   generate
-    if (STAGE >= 2) begin : g_checks
+    if (STAGE >= 4) begin : g_checks
       a_tag1_placed :
       assert property (@(posedge clk) !(rst_n && lr_fire) || (tag1_lanes == want1));
       a_tag2_placed :

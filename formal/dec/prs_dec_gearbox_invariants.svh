@@ -2,7 +2,7 @@
   // These make the placement properties inductive. They tie the gearbox
   // state to the pushes and lane rows counted here: the shape slots hold the
   // started tiles that have not left, the queue holds the pushed groups that
-  // no sub-row has taken, and each tag sits at exactly one place.
+  // no sub-row has taken, and the watched group sits at one known place.
   localparam integer CAP = 2 * LANES;
   localparam integer GW = PRS_GROUP_W;
 
@@ -46,7 +46,9 @@
 
   wire inside1 = (track_tile1 >= started) || ((track_row1 < track_rows1) && (track_group1 < track_groups1));
   wire inside2 = (track_tile2 >= started) || ((track_row2 < track_rows2) && (track_group2 < track_groups2));
-  wire track_inside_holds = inside1 && inside2;
+  wire inside_watch = (watch_tile >= started) ||
+      ((watch_row < tile_rows[watch_tile]) && (watch_group < tile_groups[watch_tile]));
+  wire track_inside_holds = inside1 && inside2 && inside_watch;
   wire push_done_holds = (push_done == 10'd0) || ((push_tile != TILES - 1) && (push_done < push_total));
 
   // SHAPE SLOTS
@@ -142,100 +144,68 @@
   wire queue_count_holds = (queue_count <= 9'(CAP) && (consumed <= head_pushed) &&
       ({1'b0, queue_count} == queue_want));
 
-  // Queue place of each tag, counted from the head tile's first group
-  // not taken.
-  wire [9:0] spot1 = {7'd0, track_row1} * {3'd0, track_groups1} + {3'd0, track_group1};
-  wire [9:0] spot2 = {7'd0, track_row2} * {3'd0, track_groups2} + {3'd0, track_group2};
-  wire queued1 = head_held && (((track_tile1 == fire_tile) && (spot1 >= consumed) && (spot1 < head_pushed)) ||
-                               ((track_tile1 == next_tile) && (spot1 < next_pushed)));
-  wire queued2 = head_held && (((track_tile2 == fire_tile) && (spot2 >= consumed) && (spot2 < head_pushed)) ||
-                               ((track_tile2 == next_tile) && (spot2 < next_pushed)));
-  wire [9:0] place1 = (track_tile1 == fire_tile) ? spot1 - consumed : head_pushed - consumed + spot1;
-  wire [9:0] place2 = (track_tile2 == fire_tile) ? spot2 - consumed : head_pushed - consumed + spot2;
+  // WATCHED GROUP IN THE QUEUE
+  // The induction follows one group at held stream position rather than the
+  // whole queue, so each fact reads a single queue place. Facts over every
+  // place did not finish within the time limit.
+  function automatic [1:0] tag_code(input [1:0] trit);
+    begin
+      tag_code = (trit == TAG1) ? 2'd1 : (trit == TAG2) ? 2'd2 : 2'd0;
+    end
+  endfunction
 
-  // Each tag also carries its number in the order of all groups pushed,
-  // which stays fixed while the queue moves, and the queue place of a group
-  // is its number less the groups popped. This keeps the queue check free of
-  // the tile arithmetic, which is left to the scalar invariants.
-  reg [11:0] popped;  // groups popped since reset, modulo 4096
-  reg [11:0] number1;
-  reg [11:0] number2;
-  reg in_queue1;
-  reg in_queue2;
-  wire [11:0] pop_wide = {3'd0, dut.pop};
-  wire [11:0] ahead1 = number1 - popped;
-  wire [11:0] ahead2 = number2 - popped;
+  wire [TRACK_W-1:0] watch_key = {watch_tile, watch_row, watch_group};
+  wire [1:0] watch_code = (watch_key == track_keys[0+:TRACK_W]) ? 2'd1 :
+                          (watch_key == track_keys[TRACK_W+:TRACK_W]) ? 2'd2 : 2'd0;
+
+  wire [6:0] watch_groups = tile_groups[watch_tile];
+  wire [9:0] watch_pos = {7'd0, watch_row} * {3'd0, (push_tile == watch_tile) ? groups_now : watch_groups} +
+                         {3'd0, watch_group};
+  wire [9:0] watch_offset = watch_pos - push_done;
+  wire in_push_watch = (push_tile == watch_tile) && (watch_pos >= push_done) &&
+                       (watch_offset < {1'b0, count});
+  wire [9:0] watch_spot = {7'd0, watch_row} * {3'd0, watch_groups} + {3'd0, watch_group};
+  wire watch_queued = head_held &&
+      (((watch_tile == fire_tile) && (watch_spot >= consumed) && (watch_spot < head_pushed)) ||
+       ((watch_tile == next_tile) && (watch_spot < next_pushed)));
+  wire [9:0] watch_place = (watch_tile == fire_tile) ? watch_spot - consumed :
+                           head_pushed - consumed + watch_spot;
+
+  reg watch_in_queue;
+  reg [7:0] watch_slot;  // queue place while in the queue
+  wire [7:0] pop_short = dut.pop[7:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      popped    <= 12'd0;
-      in_queue1 <= 1'b0;
-      in_queue2 <= 1'b0;
-    end else begin
-      popped <= popped + pop_wide;
-      if (push && in_push1) begin
-        in_queue1 <= 1'b1;
-      end else if (ahead1 < pop_wide) begin
-        in_queue1 <= 1'b0;
-      end
-      if (push && in_push2) begin
-        in_queue2 <= 1'b1;
-      end else if (ahead2 < pop_wide) begin
-        in_queue2 <= 1'b0;
+      watch_in_queue <= 1'b0;
+      watch_slot     <= 8'd0;
+    end else if (push && in_push_watch) begin
+      watch_in_queue <= 1'b1;
+      watch_slot     <= dut.kept[7:0] + watch_offset[7:0];
+    end else if (watch_in_queue) begin
+      if (watch_slot < pop_short) begin
+        watch_in_queue <= 1'b0;
+      end else begin
+        watch_slot <= watch_slot - pop_short;
       end
     end
   end
 
-  always @(posedge clk) begin
-    if (push && in_push1) begin
-      number1 <= popped + {3'd0, queue_count} + {2'd0, offset1};
-    end
-    if (push && in_push2) begin
-      number2 <= popped + {3'd0, queue_count} + {2'd0, offset2};
-    end
-  end
-
-  wire queue_place1_holds = ((in_queue1 == queued1) && (!in_queue1 || (ahead1 == {2'd0, place1})));
-  wire queue_place2_holds = ((in_queue2 == queued2) && (!in_queue2 || (ahead2 == {2'd0, place2})));
-
-  // Tag bits of the queue, moved here by the same pop and fill as the queue
-  // itself, so that the queue matches them place for place. The order
-  // numbers above then tie them to the stream positions.
-  reg [CAP-1:0] mark1;
-  reg [CAP-1:0] mark2;
-  wire [CAP-1:0] fill1 = (push && in_push1) ? ({{(CAP - 1) {1'b0}}, 1'b1} << offset1) : {CAP{1'b0}};
-  wire [CAP-1:0] fill2 = (push && in_push2) ? ({{(CAP - 1) {1'b0}}, 1'b1} << offset2) : {CAP{1'b0}};
-  wire [CAP-1:0] mark1_popped = mark1 >> dut.pop_short;
-  wire [CAP-1:0] mark2_popped = mark2 >> dut.pop_short;
-  wire [CAP-1:0] mark1_placed = fill1 << dut.kept_short;
-  wire [CAP-1:0] mark2_placed = fill2 << dut.kept_short;
-
-  always @(posedge clk) begin
-    mark1 <= (dut.keep_mask & mark1_popped) | (~dut.keep_mask & mark1_placed);
-    mark2 <= (dut.keep_mask & mark2_popped) | (~dut.keep_mask & mark2_placed);
-  end
-
-  reg [CAP-1:0] queue_mask;
-  reg [CAP-1:0] queue_tag1;
-  reg [CAP-1:0] queue_tag2;
-  reg [CAP-1:0] queue_want1;
-  reg [CAP-1:0] queue_want2;
+  wire watch_place_holds = (watch_in_queue == watch_queued) &&
+      (!watch_in_queue || (({2'd0, watch_slot} == watch_place) && ({1'b0, watch_slot} < queue_count)));
+  // The first trits are gathered before the variable select, so the other
+  // bits of each group stay out of the proof.
+  reg [2*CAP-1:0] queue_trits;
   integer place;
 
   always @(*) begin
     for (place = 0; place < CAP; place = place + 1) begin
-      queue_mask[place]  = (place < queue_count);
-      queue_tag1[place]  = (dut.queue[GW*place+:2] == TAG1);
-      queue_tag2[place]  = (dut.queue[GW*place+:2] == TAG2);
-      queue_want1[place] = in_queue1 && (ahead1 == 12'(place));
-      queue_want2[place] = in_queue2 && (ahead2 == 12'(place));
+      queue_trits[2*place+:2] = dut.queue[GW*place+:2];
     end
   end
 
-  wire queue_tag1_holds = ((queue_tag1 & queue_mask) == (mark1 & queue_mask));
-  wire queue_tag2_holds = ((queue_tag2 & queue_mask) == (mark2 & queue_mask));
-  wire mark1_holds = ((mark1 & queue_mask) == (queue_want1 & queue_mask));
-  wire mark2_holds = ((mark2 & queue_mask) == (queue_want2 & queue_mask));
+  wire [1:0] watch_queue_trit = queue_trits[2*watch_slot+:2];
+  wire watch_queue_holds = !watch_in_queue || (tag_code(watch_queue_trit) == watch_code);
 
   // LANE ROWS IN FLIGHT
   // The offered lane row is the next one counted here, the skid holds the
@@ -273,73 +243,83 @@
       ((SUBS == 1) || (!lr_valid || (sub_row == 2'd0) || skid_valid)) &&
       (!skid_valid || (SUBS == 1) || (sub_row == 2'd1)));
 
-  // Tags of each lane row, against the lane row counted for it.
-  function automatic [PRS_SLICE_GROUPS-1:0] lanes_of(input [LANES*GW-1:0] data, input [1:0] tag);
-    integer lane;
+  // WATCHED GROUP AND LANE IN THE LANE ROWS
+  // The watched group shows its own tag, or none, in its lane, and the
+  // watched lane shows no tag in a lane row where no group falls on it. Over
+  // every choice of group and lane these two are the placement checks.
+  wire watch_packed = (watch_groups <= 7'd32);
+  wire [2:0] watch_lrow = !watch_packed ? watch_row : (watch_row >= 3'd6) ? 3'd2 :
+                          (watch_row >= 3'd3) ? 3'd1 : 3'd0;
+  wire [2:0] watch_third = watch_row - {watch_lrow[1:0], 1'b0} - watch_lrow;
+  wire [6:0] watch_at = !watch_packed ? watch_group : {watch_third[1:0], watch_group[4:0]};
+
+  // A packed lane row holds rows 3 * index to 3 * index + 2, one per lane third.
+  function automatic lane_used(input [6:0] row_groups, input [2:0] rows, input [2:0] index,
+                               input [6:0] lane);
+    reg [4:0] row;
     begin
-      lanes_of = {PRS_SLICE_GROUPS{1'b0}};
-      for (lane = 0; lane < LANES; lane = lane + 1) begin
-        lanes_of[lane] = (data[GW*lane+:2] == tag);
-      end
+      row = {2'd0, index} + {1'd0, index, 1'b0} + {3'd0, lane[6:5]};
+      lane_used = (row_groups > 7'd32) ? (lane < row_groups) :
+                  (((lane[4:0] < row_groups[4:0]) || (row_groups == 7'd32)) && (row < {2'd0, rows}));
     end
   endfunction
 
-  wire [PRS_SLICE_GROUPS-1:0] lane_bit1 = {{(PRS_SLICE_GROUPS - 1) {1'b0}}, 1'b1} << lane1;
-  wire [PRS_SLICE_GROUPS-1:0] lane_bit2 = {{(PRS_SLICE_GROUPS - 1) {1'b0}}, 1'b1} << lane2;
+  wire watch_row_out = (tile0 == watch_tile) && (index0 == watch_lrow);
+  wire watch_row_skid = (tile1 == watch_tile) && (index1 == watch_lrow);
+  wire watch_row_build = (build_tile == watch_tile) && (build_row == watch_lrow);
+  wire lane_used_out = lane_used(groups0, rows0, index0, watch_lane);
+  wire lane_used_skid = lane_used(groups1, rows1, index1, watch_lane);
+  wire lane_used_build = lane_used(tile_groups[build_tile], tile_rows[build_tile], build_row, watch_lane);
 
-  wire [PRS_SLICE_GROUPS-1:0] out_want1 = here1 ? lane_bit1 : {PRS_SLICE_GROUPS{1'b0}};
-  wire [PRS_SLICE_GROUPS-1:0] out_want2 = here2 ? lane_bit2 : {PRS_SLICE_GROUPS{1'b0}};
-  wire skid_here1 = (tile1 == track_tile1) && (index1 == lrow1);
-  wire skid_here2 = (tile1 == track_tile2) && (index1 == lrow2);
-  wire skid_end = end1;
-  wire build_here1 = (build_tile == track_tile1) && (build_row == lrow1);
-  wire build_here2 = (build_tile == track_tile2) && (build_row == lrow2);
-  wire [LANES*GW-1:0] skid_data = dut.skid;
+  reg [2*PRS_SLICE_GROUPS-1:0] out_trits;
+  reg [2*LANES-1:0] skid_trits;
+  integer trit_lane;
 
-  wire out_tags_holds = !lr_valid || ((tag1_lanes == out_want1) && (tag2_lanes == out_want2) &&
-      (lr_tile_end == row_tile_end));
-  wire skid_tags_holds = !full_skid || ((lanes_of(
-      skid_data, TAG1
-  ) == (skid_here1 ? lane_bit1 : {PRS_SLICE_GROUPS{1'b0}})) && (lanes_of(
-      skid_data, TAG2
-  ) == (skid_here2 ? lane_bit2 : {PRS_SLICE_GROUPS{1'b0}})) && (dut.skid_tile_end == skid_end));
+  always @(*) begin
+    for (trit_lane = 0; trit_lane < PRS_SLICE_GROUPS; trit_lane = trit_lane + 1) begin
+      out_trits[2*trit_lane+:2] = lr_data[GW*trit_lane+:2];
+    end
+    for (trit_lane = 0; trit_lane < LANES; trit_lane = trit_lane + 1) begin
+      skid_trits[2*trit_lane+:2] = dut.skid[GW*trit_lane+:2];
+    end
+  end
+
+  wire [1:0] out_watch = tag_code(out_trits[2*watch_at+:2]);
+  wire [1:0] out_lane = tag_code(out_trits[2*watch_lane+:2]);
+  wire [1:0] skid_watch = tag_code(skid_trits[2*watch_at+:2]);
+  wire [1:0] skid_lane = tag_code(skid_trits[2*watch_lane+:2]);
+
+  wire out_watch_holds = !lr_valid || !watch_row_out || (out_watch == watch_code);
+  wire out_lane_holds = !lr_valid || lane_used_out || (out_lane == 2'd0);
+  wire skid_watch_holds = !full_skid || !watch_row_skid || (skid_watch == watch_code);
+  wire skid_lane_holds = !full_skid || lane_used_skid || (skid_lane == 2'd0);
 
   // With sub-rows, the sub-rows built so far of the lane row in progress:
-  // the first in the skid or the first part, the later ones in their parts.
-  genvar part;
-  generate
-    if ((STAGE == 2) && (SUBS > 1)) begin : g_parts
-      for (part = 0; part < SUBS - 1; part = part + 1) begin : g_part
-        wire [LANES*GW-1:0] data = (part == 0) ? (skid_valid ? skid_data : lr_data[0+:LANES*GW]) :
-                                   lr_data[LANES*GW*part+:LANES*GW];
-        wire [PRS_SLICE_GROUPS-1:0] want1 = build_here1 ? (lane_bit1 >> (LANES * part)) : 'd0;
-        wire [PRS_SLICE_GROUPS-1:0] want2 = build_here2 ? (lane_bit2 >> (LANES * part)) : 'd0;
-        wire [PRS_SLICE_GROUPS-1:0] mask = {{(PRS_SLICE_GROUPS - LANES) {1'b0}}, {LANES{1'b1}}};
-
-        i_part_tags :
-        assert property (@(posedge clk) !rst_n || (sub_row <= 2'(part)) || ((lanes_of(
-            data, TAG1
-        ) == (want1 & mask)) && (lanes_of(
-            data, TAG2
-        ) == (want2 & mask))));
-      end
-    end
-  endgenerate
+  // the first in the skid while a lane row is offered, all of them in the
+  // lane row register otherwise.
+  wire [1:0] part_watch = (skid_valid && (watch_at < 7'(LANES))) ? skid_watch : out_watch;
+  wire [1:0] part_lane = (skid_valid && (watch_lane < 7'(LANES))) ? skid_lane : out_lane;
+  wire watch_built = ({5'd0, sub_row} > watch_at / 7'(LANES));
+  wire lane_built = ({5'd0, sub_row} > watch_lane / 7'(LANES));
+  wire part_watch_holds = (SUBS == 1) || !watch_row_build || !watch_built || (part_watch == watch_code);
+  wire part_lane_holds = (SUBS == 1) || !lane_built || lane_used_build || (part_lane == 2'd0);
 
   // STAGES
-  // Stage 0 proves the shape facts by induction on their own. Stage 1 takes
-  // them as an assumption and proves the queue facts, and stage 2 takes both
-  // and proves the lane-row facts and the placement checks. Taking a fact as
-  // an assumption is sound once an earlier stage has shown that every
-  // reachable state meets it. One induction over all of them did not finish
-  // within the time limit. Stage 3 has the placement checks alone, for bounded runs
-  // and covers.
+  // Stage 0 proves the shape facts by induction on their own, and each later
+  // stage takes the facts of the stages before it as an assumption. Stage 1
+  // proves the scalar facts: where the watched group sits in the queue, which
+  // lane rows are in flight, and the order and tile-end checks. Stage 2
+  // proves that the queue place of the watched group holds its tag, and
+  // stage 3 the lane rows and the checks on the watched group and lane.
+  // Taking a fact as an assumption is sound once an earlier stage has shown
+  // that every reachable state meets it. Stage 4 has the placement checks
+  // over whole lane rows, for bounded runs and covers.
   wire shape_facts = tiles_legal_holds && track_inside_holds && push_done_holds && tile_count_holds &&
       shape_pointers_holds && shape_head_holds && shape_next_holds && need_head_holds &&
       need_next_holds && head_idle_holds && head_rows_holds && sub_row_holds && queue_count_holds &&
       tile_order_holds;
-  wire queue_facts = queue_place1_holds && queue_place2_holds && queue_tag1_holds && queue_tag2_holds &&
-      mark1_holds && mark2_holds;
+  wire place_facts = watch_place_holds && row_position_holds && seen1_holds && skid_behind_holds &&
+      (!lr_valid || (lr_tile_end == row_tile_end)) && (!full_skid || (dut.skid_tile_end == end1));
 
   generate
     if (STAGE == 0) begin : g_shape_stage
@@ -373,38 +353,60 @@
       assert property (@(posedge clk) !rst_n || tile_order_holds);
     end
 
-    if ((STAGE == 1) || (STAGE == 2)) begin : g_shape_known
+    if ((STAGE >= 1) && (STAGE <= 3)) begin : g_shape_known
       u_shape_facts :
       assume property (@(posedge clk) !rst_n || shape_facts);
     end
 
-    if (STAGE == 1) begin : g_queue_stage
-      i_queue_place1 :
-      assert property (@(posedge clk) !rst_n || queue_place1_holds);
-      i_queue_place2 :
-      assert property (@(posedge clk) !rst_n || queue_place2_holds);
-      i_queue_tag1 :
-      assert property (@(posedge clk) !rst_n || queue_tag1_holds);
-      i_queue_tag2 :
-      assert property (@(posedge clk) !rst_n || queue_tag2_holds);
-      i_mark1 :
-      assert property (@(posedge clk) !rst_n || mark1_holds);
-      i_mark2 :
-      assert property (@(posedge clk) !rst_n || mark2_holds);
+    if ((STAGE == 2) || (STAGE == 3)) begin : g_place_known
+      u_place_facts :
+      assume property (@(posedge clk) !rst_n || place_facts);
     end
 
-    if (STAGE == 2) begin : g_row_stage
-      u_queue_facts :
-      assume property (@(posedge clk) !rst_n || queue_facts);
+    if (STAGE == 1) begin : g_place_stage
+      i_watch_place :
+      assert property (@(posedge clk) !rst_n || watch_place_holds);
       i_row_position :
       assert property (@(posedge clk) !rst_n || row_position_holds);
       i_seen1 :
       assert property (@(posedge clk) !rst_n || seen1_holds);
       i_skid_behind :
       assert property (@(posedge clk) !rst_n || skid_behind_holds);
-      i_out_tags :
-      assert property (@(posedge clk) !rst_n || out_tags_holds);
-      i_skid_tags :
-      assert property (@(posedge clk) !rst_n || skid_tags_holds);
+      i_skid_end :
+      assert property (@(posedge clk) !rst_n || !full_skid || (dut.skid_tile_end == end1));
+      a_tag_order :
+      assert property (@(posedge clk) !(rst_n && lr_fire && here2) || seen1 || here1);
+      a_row_from_tile :
+      assert property (@(posedge clk)
+          !(rst_n && lr_valid) || (row_tile != push_tile) || (push_done != 10'd0));
+      a_row_tile_end :
+      assert property (@(posedge clk) !(rst_n && lr_valid) || (lr_tile_end == row_tile_end));
+    end
+
+    if (STAGE == 2) begin : g_queue_stage
+      i_watch_queue :
+      assert property (@(posedge clk) !rst_n || watch_queue_holds);
+    end
+
+    if (STAGE == 3) begin : g_row_stage
+      u_queue_facts :
+      assume property (@(posedge clk) !rst_n || watch_queue_holds);
+      i_out_watch :
+      assert property (@(posedge clk) !rst_n || out_watch_holds);
+      i_out_lane :
+      assert property (@(posedge clk) !rst_n || out_lane_holds);
+      i_skid_watch :
+      assert property (@(posedge clk) !rst_n || skid_watch_holds);
+      i_skid_lane :
+      assert property (@(posedge clk) !rst_n || skid_lane_holds);
+      i_part_watch :
+      assert property (@(posedge clk) !rst_n || part_watch_holds);
+      i_part_lane :
+      assert property (@(posedge clk) !rst_n || part_lane_holds);
+      a_watch_placed :
+      assert property (@(posedge clk)
+          !(rst_n && lr_fire && watch_row_out) || (out_watch == watch_code));
+      a_lane_free :
+      assert property (@(posedge clk) !(rst_n && lr_fire && !lane_used_out) || (out_lane == 2'd0));
     end
   endgenerate

@@ -84,7 +84,7 @@ make coverage
 | `make test` | model self-tests, unit testbenches, top-level suites, the planted test bugs of the unit testbenches, and the proofs of `make formal` |
 | `make test RTL_COVERAGE=1` | the same with coverage counters in every simulator, each run writing its data |
 | `make coverage` | reads that data and fails under 90 % of lines or branches of the RTL in build D or build R at 96 lanes, or on a cover point of the test plan that is not hit and not listed (`doc/verification.rst`) |
-| `make formal` | SymbiYosys proofs of beat order through the weight fetch and the tile buffer (unbounded), and the decoder and gearbox (bounded) |
+| `make formal` | SymbiYosys proofs of beat order through the weight fetch and the tile buffer (unbounded), the gearbox (unbounded at 24 lanes, at 96 lanes but for its queue), and the decoder (bounded) |
 | `make test-top-l24-full` | every top-level test at `LANES` = 24 in both builds, outside CI |
 | `make test-top-full` | every top-level test on every model, outside CI |
 | `make synth` | full-size synthesis and static timing on ASAP7 (`doc/synthesis.rst`) |
@@ -297,15 +297,16 @@ weight fetch runs were still running when this tree was committed.
   earlier 50 ps uncertainty.
 - The gate-level tests run without delays (Icarus ignores the cells' timing),
   on one job shape, and the reset test drives idle peers. They are outside CI.
-- The decoder and gearbox proofs are bounded (depths 6 to 8) and reach no
-  third tile: the cover runs put a third tile at step 6 (gearbox, 96 lanes),
-  15 (gearbox, 24 lanes) and 9 (decoder), past the depths that finish in ten
-  minutes. The gearbox's k-induction is split in three stages, and the middle
-  one (where each tag sits in the queue) stays undecided at the time limit,
-  so only the shape stage is an unbounded result and it alone runs in
-  `make formal`. The weight fetch proof is unbounded at two IDs, four slots
-  and two-beat bursts only, and the tile buffer's at a 4-bit lane row index.
-  No proof covers liveness.
+- The gearbox proof is unbounded at 24 lanes. At 96 lanes its queue fact
+  (the watched group's queue place holds its tag) stays undecided at the
+  600 s limit, so the lane-row stage rests on it and only the bounded run to
+  depth 6 checks the 96-lane gearbox directly, one step short of the third
+  tile at step 6. The decoder is proved to depth 11 for every property but
+  the tag check, which runs to depths 7 and 8, one step short of the third
+  tile at step 9. The tag check reaches the third tile only for one-row tiles
+  (`front_deep_l24`, depth 10, by name). The weight fetch proof is unbounded
+  at two IDs, four slots and two-beat bursts only, and the tile buffer's at
+  a 4-bit lane row index. No proof covers liveness.
 - `make synth` in build D (96 and 24 lanes) was not repeated on this tree.
   Its figures predate the decoder's registered room test, the array's 35-bit
   build R sums and `prs_ram_sp_keep`. Hold is printed but not judged by
