@@ -302,8 +302,8 @@ weight fetch runs were still running when this tree was committed.
   600 s limit, so the lane-row stage rests on it and only the bounded run to
   depth 6 checks the 96-lane gearbox directly, one step short of the third
   tile at step 6. The decoder is proved to depth 11 for every property but
-  the tag check, which runs to depths 7 and 8, one step short of the third
-  tile at step 9. The tag check reaches the third tile only for one-row tiles
+  the tag check, which runs to depths 7 (96 lanes) and 8 (24 lanes), short
+  of the third tile at step 9. The tag check reaches the third tile only for one-row tiles
   (`front_deep_l24`, depth 10, by name). The weight fetch proof is unbounded
   at two IDs, four slots and two-beat bursts only, and the tile buffer's at
   a 4-bit lane row index. No proof covers liveness.
