@@ -475,10 +475,10 @@ use the same columns.
        ``a_write_own_region`` check every written word against its job's
        region.
      - ``test_job_end_word`` and ``test_ring_exactly_full`` in the
-       activation unit testbench, ``test_scratchpad_odd_sweep`` in
-       ``make test`` and the two ``test_long_scratchpad_*`` tests under
-       ``PRS_LONG=1`` (each fails on the byte-exact regions), and the table
-       builder testbench's exact free count
+       activation unit testbench, ``test_scratchpad_odd_then_full``,
+       ``test_scratchpad_exact_fill`` and ``test_scratchpad_odd_sweep`` in
+       ``make test`` (each fails on the byte-exact regions at both widths),
+       and the table builder testbench's exact free count
    * - CR-30
      - The reorder buffer's bank skids were three entries deep, but the
        press came one entry early, so the third entry (about 1,040 flops)

@@ -52,7 +52,10 @@ Test plan
        ``test_packing_batch_reorder`` (eight jobs changing packing, batch and
        scale mode back to back, with RVALID withheld on 30 % of cycles and
        IDs reordered), ``test_group_k_32768_array_idle`` (reports the array's
-       idle cycles in a per-group job)
+       idle cycles in a per-group job), ``test_scratchpad_odd_then_full``,
+       ``test_scratchpad_exact_fill`` and ``test_scratchpad_odd_sweep`` (a
+       job's last word next to a live job's first word, see "Scratchpad
+       boundaries")
    * - Activations
      - ``test_activation_corners``, ``test_activation_directed``,
        ``test_quantize_buffer_full`` (quantize reads outstanding past the room
@@ -130,6 +133,67 @@ Test plan
        unbounded at 96 lanes but for the gearbox queue, and bounded through the
        decoder), ``make model`` (reorder and tile buffer
        protocols)
+
+Scratchpad boundaries
+---------------------
+
+Each job holds B * K bytes of the 64 KiB scratchpad ring rounded up to whole
+32-byte words, and its region starts on a word boundary. The writer writes
+whole words, so a job's last word also carries bytes past its B * K. The tests
+in ``dv/tb/test_scratchpad.py`` place a job's last word directly in front of
+the first word of a job that is still in use, and check that the live job's
+values survive.
+
+Most rounds queue three jobs. The regions of the middle and last jobs add up
+to exactly 65,536 bytes, so the last job fits only once the lead job is freed,
+and its region ends where the middle job's region begins. The sizes are also
+chosen so that, had the jobs been packed byte after byte, the last job would
+end a few bytes short of the middle job's first value and inside the same
+word. The test checks this arithmetic before each round.
+
+The middle job must read its first slice again after the last job's
+activations were written, or a wrong write goes unseen. It therefore has two
+row blocks, and the test checks from the ports that row block 1 came late
+enough. The weight request of the tile two ahead of its slice-0 tile must come
+more than 2,048 cycles after the last job's last activation read. A round that
+does not reach its case fails. Every output of every job is compared with the
+transaction model, and on a difference the test logs the job, the tokens, the
+first and last row and the first value seen against the model's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Jobs (B * K, N)
+     - Packed, the last job would end
+   * - ``test_scratchpad_odd_then_full``
+     - 144 (N = 8), then batch 2 at K = 32,768 (N = 512), whose region wraps
+       onto its own first word
+     - in its own first word, over the first 16 values of token 0
+   * - ``test_scratchpad_exact_fill``
+     - from byte 0, 144 (N = 8), 11,000 (N = 300) and batch 2 at K = 27,264
+       (N = 8), then 137 (N = 4), batch 2 at K = 6,700 (N = 300) and batch 8
+       at K = 6,515 (N = 6)
+     - 8 bytes short of the middle job, then 16 bytes short with one byte in
+       the middle job's first word
+   * - ``test_scratchpad_odd_sweep``
+     - three rounds from seed 1030 with no reset between, each a lead job of
+       batch 1 to 4 at K = 128 to 750, a middle job of batch 1 at K = 11,000
+       to 12,500 or batch 2 at K = 6,400 to 7,300 with N = 257 to 300, and a
+       last job that fills the ring against it, no B * K a multiple of 32
+     - 2 to 16 bytes short of the middle job, inside its first word
+
+The case margin is smallest at 96 lanes. There the gating weight request of
+``test_scratchpad_exact_fill`` came 3,450 and 3,572 cycles after the last
+activation read, and that of ``test_scratchpad_odd_sweep`` 3,577 to 4,448
+cycles after it. At 24 lanes every round had more than 17,000 cycles
+(``make -C dv/tb LANES=96`` and ``LANES=24`` with
+``TESTS="test_scratchpad_odd_then_full test_scratchpad_exact_fill
+test_scratchpad_odd_sweep"``).
+
+On the RTL before regions were rounded to words, each of the three tests
+failed at both widths with wrong outputs in token 0 of row block 1 of the job
+whose first word was overwritten.
 
 Weight fetch proof
 ------------------
