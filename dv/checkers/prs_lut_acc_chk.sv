@@ -22,7 +22,7 @@ module prs_lut_acc_chk #(
     input wire [        2:0] prs_lut_sp_mask,
     input wire [3*ACC_W-1:0] prs_lut_sp_value,
     input wire               prs_lut_sp_end,
-    input wire               group_s8
+    input wire               group_s7
 );
 
   localparam integer ROW_SUM_W = 23;  // K = 32,768
@@ -89,12 +89,12 @@ module prs_lut_acc_chk #(
         assert property (@(posedge clk) disable iff (!rst_n)
             (prs_lut_sp_valid && prs_lut_sp_mask[position]) |->
             ($past(
-            group_s8
+            group_s7, 2
         ) ? fits_third : fits_row));
       end
     end else begin : g_no_widths
       /* verilator lint_off UNUSEDSIGNAL */  // build R spans are checked by their adds
-      wire unused_spans = |{prs_lut_sp_value, group_s8};
+      wire unused_spans = |{prs_lut_sp_value, group_s7};
       /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate
@@ -124,5 +124,5 @@ bind prs_lut_acc prs_lut_acc_chk #(
     .prs_lut_sp_mask (prs_lut_sp_mask),
     .prs_lut_sp_value(prs_lut_sp_value),
     .prs_lut_sp_end  (prs_lut_sp_end),
-    .group_s8        (group_s8)
+    .group_s7        (group_s7)
 );

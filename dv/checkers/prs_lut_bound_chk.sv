@@ -31,7 +31,7 @@ module prs_lut_bound_chk #(
     input wire                     prs_lut_sp_valid,
     input wire [              2:0] prs_lut_sp_mask,
     input wire [      3*ACC_W-1:0] prs_lut_sp_value,
-    input wire                     group_s8
+    input wire                     group_s7
 );
 
   localparam longint INDEX_MAX = 40;  // entries of a table
@@ -152,7 +152,7 @@ module prs_lut_bound_chk #(
       ));
     end else begin : g_no_parts
       /* verilator lint_off UNUSEDSIGNAL */  // build R parts are checked at the top
-      wire unused_parts = |{packed_s6, group_s6, part_0_s7, part_1_s7, part_2_s7, group_s8};
+      wire unused_parts = |{packed_s6, group_s6, part_0_s7, part_1_s7, part_2_s7, group_s7};
       /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate
@@ -184,7 +184,7 @@ module prs_lut_bound_chk #(
       if (CORRECT == 0) begin : g_group
         a_group_span_bound :
         assert property (@(posedge clk) disable iff (!rst_n || $time == 0) (live && $past(
-            group_s8
+            group_s7, 2
         )) |-> bounded(
             longint'($signed(value)), GROUP_MAX_D
         ));
@@ -234,5 +234,5 @@ bind prs_lut prs_lut_bound_chk #(
     .prs_lut_sp_valid(prs_lut_sp_valid),
     .prs_lut_sp_mask(prs_lut_sp_mask),
     .prs_lut_sp_value(prs_lut_sp_value),
-    .group_s8(u_acc.group_s8)
+    .group_s7(u_acc.group_s7)
 );

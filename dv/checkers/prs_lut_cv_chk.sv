@@ -84,7 +84,7 @@ bind prs_lut_cv prs_lut_cv_chk #(
     .prs_cor_cv_data (prs_cor_cv_data),
     .prs_lut_cv_ok   (prs_lut_cv_ok),
     .prs_lut_cv_take (prs_lut_cv_take),
-    .queue_valid     (queue_valid),
+    .queue_valid     (u_queue.valid),
     .queue_count     (queue_count),
     .free_count      (free_count),
     .claim_q         (claim_q),

@@ -71,7 +71,7 @@ bind prs_lut_tilebuf prs_lut_tilebuf_chk #(
     .prs_lut_wr_push    (prs_lut_wr_push),
     .prs_lut_wr_half    (prs_lut_wr_half),
     .prs_lut_wr_row     (prs_lut_wr_row),
-    .queue_in_ready     (queue_in_ready),
+    .queue_in_ready     (queue_count != WQ_DEPTH[CNT_W-1:0]),
     .queue_valid        (queue_valid),
     .queue_pop          (queue_pop),
     .head_half          (head_half),

@@ -19,7 +19,6 @@ module prs_top_bound_chk #(
     input wire               prs_lut_sp_valid,
     input wire [        2:0] prs_lut_sp_mask,
     input wire [3*ACC_W-1:0] prs_lut_sp_value,
-    input wire               group_s8,
     // dequantize
     input wire               op_fire,
     input wire [        2:0] op_mask,
@@ -73,7 +72,7 @@ module prs_top_bound_chk #(
     end else begin : g_plain
       /* verilator lint_off UNUSEDSIGNAL */  // build D has no corrections
       wire unused_parts = |{valid_s6, group_s6, correction_s6, valid_s7, part_0_s7, part_1_s7,
-                            part_2_s7, group_s7};
+                            part_2_s7};
       /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate
@@ -88,7 +87,7 @@ module prs_top_bound_chk #(
       assert property (@(posedge clk) disable iff (!rst_n || $time == 0)
           (prs_lut_sp_valid && prs_lut_sp_mask[position]) |->
           bounded(
-          longint'($signed(span)), $past(group_s8) ? GROUP_MAX : ROW_MAX
+          longint'($signed(span)), $past(group_s7, 2) ? GROUP_MAX : ROW_MAX
       ));
 
       a_operand_bound :
@@ -121,7 +120,6 @@ bind prs_top prs_top_bound_chk #(
     .prs_lut_sp_valid(prs_lut_sp_valid),
     .prs_lut_sp_mask (prs_lut_sp_mask),
     .prs_lut_sp_value(prs_lut_sp_value),
-    .group_s8        (u_lut.u_acc.group_s8),
     .op_fire         (u_dq.op_fire),
     .op_mask         (u_dq.op_mask),
     .op_value        (u_dq.op_value),

@@ -36,6 +36,8 @@ module prs_cor #(
   localparam integer OUT_DEPTH = 12;  // covers the nine cycles from issue to output
   localparam integer OUT_CNT_W = 4;
   localparam [OUT_CNT_W-1:0] OUT_FULL = OUT_DEPTH[OUT_CNT_W-1:0];
+  localparam integer RES_ENTRY_W = PRS_RES_INDEX_W + 8;  // index and E4M3 value
+  localparam integer RES_ROW_W = PRS_RES_ENTRIES * RES_ENTRY_W;
 
   // PORTS
   input wire clk;
@@ -337,7 +339,7 @@ module prs_cor #(
   reg [2:0] ofs_en_s1;
   reg tensor_s1;
 
-  wire [67:0] row_s1;
+  wire [RES_ROW_W-1:0] row_s1;
   wire [23:0] offsets_s1;
 
   always @(posedge clk or negedge rst_n) begin
@@ -410,7 +412,7 @@ module prs_cor #(
   reg res_en_s2;
   reg by_index_s2;
   reg [1:0] third_s2;
-  reg [67:0] row_s2;
+  reg [RES_ROW_W-1:0] row_s2;
   reg [23:0] ofs_s2;
 
   wire [23:0] ofs_s1;
@@ -450,11 +452,14 @@ module prs_cor #(
     end
   end
 
-  wire [4*9-1:0] index_s2 = {row_s2[51+:9], row_s2[34+:9], row_s2[17+:9], row_s2[0+:9]};
-  wire [4*8-1:0] q_s2;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire fill_buf;  // checker tap
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [PRS_RES_ENTRIES*PRS_RES_INDEX_W-1:0] index_s2;
+  wire [PRS_RES_ENTRIES*8-1:0] q_s2;
+
+  generate
+    for (j = 0; j < PRS_RES_ENTRIES; j = j + 1) begin : g_index
+      assign index_s2[j*PRS_RES_INDEX_W+:PRS_RES_INDEX_W] = row_s2[j*RES_ENTRY_W+:PRS_RES_INDEX_W];
+    end
+  endgenerate
 
   prs_cor_slice u_slice (
       .clk          (clk),
@@ -465,7 +470,6 @@ module prs_cor #(
       .qs_data      (prs_tbl_qs_data),
       .qs_last      (prs_tbl_qs_last),
       .full         (slice_full),
-      .fill_buf     (fill_buf),
       .release_valid(valid_s2 && pass_last_s2),
       .release_buf  (buf_s2),
       .sum_buf      (read_buf),
@@ -552,12 +556,11 @@ module prs_cor #(
   end
 
   // OUTPUT
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire out_ready;  // always set, because lane rows claim their entry at issue
-  wire [OUT_CNT_W-1:0] out_count;  // checker tap
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Lane rows claim their entry at issue, so the queue always has room for a
+  // push and its ready and count have no reader here.
   wire cv_pop = prs_cor_cv_valid && prs_lut_cv_ready;
 
+  /* verilator lint_off PINCONNECTEMPTY */
   prs_fifo #(
       .WIDTH(3 * ACC_W),
       .DEPTH(OUT_DEPTH),
@@ -567,13 +570,14 @@ module prs_cor #(
       .rst_n    (rst_n),
       .clear    (prs_seq_flush),
       .in_valid (push_s7),
-      .in_ready (out_ready),
+      .in_ready (),
       .in_data  (entry_s7),
       .out_valid(prs_cor_cv_valid),
       .out_ready(prs_lut_cv_ready),
       .out_data (prs_cor_cv_data),
-      .count    (out_count)
+      .count    ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // TILE HALVES AND CLAIMS
   always @(posedge clk or negedge rst_n) begin
@@ -620,7 +624,7 @@ module prs_cor #(
       end
 
       // The half is free once the last op of its last pass has its store data.
-      if (valid_s1 && tile_last_s1) begin
+      if (tile_last_s1) begin
         half_valid[half_s1] <= 1'b0;
         half_meta[half_s1]  <= 1'b0;
       end

@@ -20,13 +20,17 @@ module prs_cor_math #(
     output wire [3*ACC_W-1:0] sum_s6
 );
 
-  localparam integer ENTRY_W = 17;
+  /* verilator lint_off UNUSEDPARAM */  // shared constants, few used here
+  `include "prs_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer ENTRY_W = PRS_RES_INDEX_W + 8;  // index and E4M3 value
   localparam integer PROD_W = 13;  // 4-bit significand times 9-bit value
   localparam integer TERM_W = 27;  // shifted by up to 14
   localparam integer PAIR_W = TERM_W + 1;
   localparam integer QUAD_W = TERM_W + 2;
   localparam integer OFS_PROD_W = 32;  // 8-bit offset times 24-bit sum
-  localparam integer OFS_SHIFT = 3;  // 6 offset fraction bits to 9
+  localparam integer OFS_SHIFT = PRS_ACC_FRAC_R - PRS_OFS_FRAC;
 
   genvar e;
   genvar j;

@@ -1,39 +1,70 @@
 // Offset and residual store of two tiles, one residual row and three offsets read per cycle.
 module prs_cor_meta (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         clear,
-    // offset beats
-    input  wire         of_valid,
-    output wire         of_ready,
-    input  wire         of_half,
-    input  wire [  3:0] of_beat,
-    input  wire [511:0] of_data,
-    // residual beats
-    input  wire         rs_valid,
-    output wire         rs_ready,
-    input  wire         rs_half,
-    input  wire [  5:0] rs_beat,
-    input  wire [511:0] rs_data,
-    // reads, data one cycle after the request
-    input  wire         rd_valid,
-    input  wire         rd_half,
-    input  wire         rd_res,        // residual row needed
-    input  wire [  5:0] rd_beat,       // row / 7
-    input  wire [  2:0] rd_slot,       // row mod 7
-    input  wire         rd_ofs,        // offsets needed
-    input  wire [  9:0] rd_base,       // first of three offset entries
-    output wire [ 67:0] rd_row_s1,
-    output wire [ 23:0] rd_offsets_s1
+    clk,
+    rst_n,
+    clear,
+    of_valid,
+    of_ready,
+    of_half,
+    of_beat,
+    of_data,
+    rs_valid,
+    rs_ready,
+    rs_half,
+    rs_beat,
+    rs_data,
+    rd_valid,
+    rd_half,
+    rd_res,
+    rd_beat,
+    rd_slot,
+    rd_ofs,
+    rd_base,
+    rd_row_s1,
+    rd_offsets_s1
 );
 
-  localparam integer WORD_W = 256;  // 32 offsets
+  /* verilator lint_off UNUSEDPARAM */  // shared constants, few used here
+  `include "prs_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer WORD_W = PRS_BEAT_W / 2;  // 32 offsets
   localparam integer OFS_DEPTH = 32;
   localparam integer OFS_AW = 5;
-  localparam integer RES_W = 512;
+  localparam integer RES_W = PRS_BEAT_W;
   localparam integer RES_DEPTH = 128;
   localparam integer RES_AW = 7;
-  localparam integer ROW_W = 68;
+  localparam integer ROW_W = PRS_RES_ENTRIES * (PRS_RES_INDEX_W + 8);
+
+  // PORTS
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+
+  // offset beats
+  input wire of_valid;
+  output wire of_ready;
+  input wire of_half;
+  input wire [3:0] of_beat;
+  input wire [PRS_BEAT_W-1:0] of_data;
+
+  // residual beats
+  input wire rs_valid;
+  output wire rs_ready;
+  input wire rs_half;
+  input wire [5:0] rs_beat;
+  input wire [PRS_BEAT_W-1:0] rs_data;
+
+  // reads, data one cycle after the request
+  input wire rd_valid;
+  input wire rd_half;
+  input wire rd_res;  // residual row needed
+  input wire [5:0] rd_beat;  // row / 7
+  input wire [2:0] rd_slot;  // row mod 7
+  input wire rd_ofs;  // offsets needed
+  input wire [9:0] rd_base;  // first of three offset entries
+  output wire [ROW_W-1:0] rd_row_s1;
+  output wire [23:0] rd_offsets_s1;
 
   // OFFSET READ ADDRESSES
   // Entries base to base + 2 lie in word w0 and possibly w0 + 1, which sit in

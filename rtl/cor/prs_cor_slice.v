@@ -1,34 +1,62 @@
 // Slice values of two passes, their chunk sums and four value reads per cycle.
 module prs_cor_slice (
-    input  wire            clk,
-    input  wire            rst_n,
-    input  wire            clear,
-    // chunks from the table builder
-    input  wire            qs_valid,
-    input  wire [     3:0] qs_chunk,
-    input  wire [   255:0] qs_data,
-    input  wire            qs_last,
-    // buffer state
-    output reg  [     1:0] full,           // slice complete and its sums registered
-    output reg             fill_buf,       // buffer taking chunks
-    input  wire            release_valid,
-    input  wire            release_buf,
-    // group sums of one buffer, 128 elements each
-    input  wire            sum_buf,
-    output wire [3*16-1:0] group_sums,
-    // value reads
-    input  wire            rd_buf,
-    input  wire [ 4*9-1:0] rd_index,
-    output wire [ 4*8-1:0] rd_values
+    clk,
+    rst_n,
+    clear,
+    qs_valid,
+    qs_chunk,
+    qs_data,
+    qs_last,
+    full,
+    release_valid,
+    release_buf,
+    sum_buf,
+    group_sums,
+    rd_buf,
+    rd_index,
+    rd_values
 );
 
-  localparam integer CHUNKS = 12;
-  localparam integer CHUNK_W = 256;
-  localparam integer CHUNK_BYTES = 32;
+  /* verilator lint_off UNUSEDPARAM */  // shared constants, few used here
+  `include "prs_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer CHUNKS = PRS_QS_CHUNKS;
+  localparam integer CHUNK_W = PRS_QS_CHUNK_W;
   localparam integer Q_W = 8;
+  localparam integer CHUNK_BYTES = CHUNK_W / Q_W;
   localparam integer EIGHT_W = 11;  // sum of eight values
   localparam integer CSUM_W = 14;  // sum of 32 values
   localparam integer GSUM_W = 16;
+  localparam integer READS = PRS_RES_ENTRIES;
+  localparam integer INDEX_W = PRS_RES_INDEX_W;
+
+  // PORTS
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+
+  // chunks from the table builder
+  input wire qs_valid;
+  input wire [3:0] qs_chunk;
+  input wire [CHUNK_W-1:0] qs_data;
+  input wire qs_last;
+
+  // buffer state
+  output reg [1:0] full;  // slice complete and its sums registered
+  input wire release_valid;
+  input wire release_buf;
+
+  // group sums of one buffer, 128 elements each
+  input wire sum_buf;
+  output wire [3*GSUM_W-1:0] group_sums;
+
+  // value reads
+  input wire rd_buf;
+  input wire [READS*INDEX_W-1:0] rd_index;
+  output wire [READS*Q_W-1:0] rd_values;
+
+  reg fill_buf;  // buffer taking chunks
 
   genvar i;
 
@@ -261,8 +289,8 @@ module prs_cor_slice (
   // the area down, instead of an indexed part-select. Indices past the slice
   // raise no chunk line and read zero.
   generate
-    for (i = 0; i < 4; i = i + 1) begin : g_read
-      wire [            8:0] index = rd_index[i*9+:9];
+    for (i = 0; i < READS; i = i + 1) begin : g_read
+      wire [    INDEX_W-1:0] index = rd_index[i*INDEX_W+:INDEX_W];
       wire [CHUNK_BYTES-1:0] byte_hit;
       wire [     CHUNKS-1:0] chunk_hit;
       wire [ CHUNKS*Q_W-1:0] chunk_value;

@@ -118,4 +118,3 @@ localparam [0:0] PRS_DID_DQ  = 1'b1;         // m_axi_d write ID of outputs
 // INTERNAL FLOW CONTROL
 localparam integer PRS_DQ_CREDITS   = 16;    // span bundles in flight to dequantize
 localparam integer PRS_TC_FIFO      = 8;     // tile commands queued per consumer
-localparam integer PRS_SP_RD_LAT    = 2;     // scratchpad read latency

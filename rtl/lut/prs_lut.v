@@ -33,9 +33,7 @@ module prs_lut #(
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared constants, few used here
-  `undef PRS_DEFS_VH
   `include "prs_defs.vh"
-  `undef PRS_CMD_VH
   `include "prs_cmd.vh"
   /* verilator lint_on UNUSEDPARAM */
 

@@ -50,7 +50,7 @@ module prs_lut_acc #(
   localparam integer WORD_W = ROWS_PER_WORD * SUM_W;
   localparam integer SLICE_W = THIRD_W + 2;  // three thirds of one row
   localparam integer PART_W = (CORRECT != 0) ? ACC_W : SLICE_W;  // fixed point in build R
-  localparam QUARTERED = (QUARTERS > 1);
+  localparam [0:0] QUARTERED = (QUARTERS > 1);
   localparam integer RAM_COLUMN_W = 256;  // macro width
   localparam integer RAM_W = ((WORD_W + RAM_COLUMN_W - 1) / RAM_COLUMN_W) * RAM_COLUMN_W;
 
@@ -129,8 +129,8 @@ module prs_lut_acc #(
   wire [WORD_W-1:0] ram_wdata = write_a_valid_s9 ? write_a_data_s9 : write_b_data_s10;
   wire [WORD_W-1:0] ram_rdata;
 
-  // A build R word of 280 bits is padded to whole macro columns, because a
-  // RAM of this size cannot be built from flops.
+  // A build R word of 280 bits is padded to whole macro columns, because
+  // prs_ram_sp maps to the macro only when its width is a multiple of 256.
   generate
     if (RAM_W == WORD_W) begin : g_ram
       prs_ram_sp #(
@@ -421,10 +421,6 @@ module prs_lut_acc #(
   reg [    WORD_W-1:0] word_a_s8;
   reg [   3*SUM_W-1:0] sum_s8;
 
-  /* verilator lint_off UNUSEDSIGNAL */  // for the bound checkers
-  reg                  group_s8;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s8 <= 1'b0;
@@ -439,7 +435,6 @@ module prs_lut_acc #(
     emit_s8    <= emit_s7;
     end_s8     <= end_s7;
     mask_s8    <= mask_s7;
-    group_s8   <= group_s7;
     token_s8   <= token_s7;
     rb_s8      <= rb_s7;
     r0_s8      <= r0_s7;

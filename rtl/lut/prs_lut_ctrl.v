@@ -3,10 +3,8 @@ module prs_lut_ctrl #(
     parameter integer TC_W       = 102,
     parameter integer QUARTERS   = 1,    // passes per tile and token, 4 at LANES = 24
     parameter integer CREDITS    = 16,
-    parameter integer READ_AT    = 5,    // accumulator read, cycles after entry
-    parameter integer WRITE_AT   = 9,    // first accumulator write
     parameter integer ROW_W      = 8,
-    parameter integer WORD_W     = 5,
+    parameter integer WORD_W     = 5,    // word index bits, ACC_ADDR_W less the pass
     parameter integer ACC_ADDR_W = 8,
     parameter integer CORRECT    = 0     // build R: lane rows take correction entries
 ) (
@@ -63,9 +61,7 @@ module prs_lut_ctrl #(
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared constants, few used here
-  `undef PRS_DEFS_VH
   `include "prs_defs.vh"
-  `undef PRS_CMD_VH
   `include "prs_cmd.vh"
   /* verilator lint_on UNUSEDPARAM */
 
@@ -76,12 +72,27 @@ module prs_lut_ctrl #(
   localparam integer ACC_ROW_W = ROW_W + 2;  // three accumulator rows per lane row
   localparam integer LAST_QUARTER_INDEX = QUARTERS - 1;
   localparam [QUARTER_W-1:0] LAST_QUARTER = LAST_QUARTER_INDEX[QUARTER_W-1:0];
-  localparam QUARTERED = (QUARTERS > 1);
+  localparam [0:0] QUARTERED = (QUARTERS > 1);
   localparam integer BATCH_W = 4;
   localparam integer CREDIT_W = 5;
   localparam integer TBL_W = 2;
-  localparam integer RES_W = WRITE_AT + 1;  // reservations up to the second write
+
+  // ACCUMULATE TIMING
+  // Control reaches the accumulate stage at s5, a cycle ahead of the third
+  // sums. That stage reads its word on arrival and writes it back at s9 (a
+  // second word at s10) in stage registers of its own, so these are fixed.
   localparam integer LAST_STAGE = 5;
+  localparam integer READ_AT = LAST_STAGE;
+  localparam integer WRITE_AT = LAST_STAGE + 4;
+  localparam integer RES_W = WRITE_AT + 1;  // reservations up to the second write
+
+  // Word indices and the pass fill the accumulator address. The undefined
+  // module stops elaboration when they do not.
+  generate
+    if (WORD_W + PASS_W != ACC_ADDR_W) begin : g_address_check
+      prs_lut_ctrl_address_unsupported u_address_check ();
+    end
+  endgenerate
 
   // INFO FIELDS
   localparam integer F_LAST_ROW = 0;
@@ -194,12 +205,16 @@ module prs_lut_ctrl #(
   wire [ACC_ADDR_W-1:0] addr_a = third_rows ? {1'b0, acc_row[ACC_ROW_W-1:3]}
                                             : {read_pass, acc_row[WORD_W+2:3]};
   wire [ACC_ADDR_W-1:0] addr_b = addr_a + 1'b1;
+  wire [ACC_ADDR_W-1:0] addr_before = addr_a - 1'b1;
   wire [ACC_ADDR_W-1:0] read_addr = new_a ? addr_a : addr_b;
+  wire [ACC_ADDR_W-1:0] read_addr_before = new_a ? addr_before : addr_a;
 
   // INTERLOCKS
   // A read must follow every earlier write of its word. Writes land
   // WRITE_AT and WRITE_AT + 1 cycles after entry and reads READ_AT cycles
   // after, so only lane rows still in the first five stages can collide.
+  // A second-word write is matched by its first word against the word before
+  // the read, so one decrement here replaces an increment in every stage.
   reg word_hit;
   integer stage;
   always @(*) begin
@@ -210,7 +225,7 @@ module prs_lut_ctrl #(
         word_hit = 1'b1;
       end
       if (valid_q[stage] && info_q[stage][F_WRITE_B]
-          && (info_q[stage][F_ADDR_A+:ACC_ADDR_W] + 1'b1 == read_addr)) begin
+          && (info_q[stage][F_ADDR_A+:ACC_ADDR_W] == read_addr_before)) begin
         word_hit = 1'b1;
       end
     end
@@ -380,7 +395,6 @@ module prs_lut_ctrl #(
   // A half is released by the read of its last lane row, one cycle after
   // entry, so a new tile cannot be written under that read.
   wire          accept = prs_seq_tc_lut_valid && prs_lut_tc_ready;
-  wire          release_now = prs_lut_rd_valid_s1 && release_s1;
   reg     [1:0] loaded_next;
   reg     [1:0] filled_next;
   reg           accept_half_next;
@@ -392,7 +406,7 @@ module prs_lut_ctrl #(
     filled_next      = half_filled;
     accept_half_next = accept_half;
     write_half_next  = write_half;
-    if (release_now) begin
+    if (release_s1) begin
       loaded_next[prs_lut_rd_half_s1] = 1'b0;
       filled_next[prs_lut_rd_half_s1] = 1'b0;
     end
@@ -439,7 +453,7 @@ module prs_lut_ctrl #(
         write_row <= write_last ? {ROW_W{1'b0}} : write_row + 1'b1;
       end
       for (h = 0; h < 2; h = h + 1) begin
-        if (release_now && (prs_lut_rd_half_s1 == h[0])) begin
+        if (release_s1 && (prs_lut_rd_half_s1 == h[0])) begin
           half_wrote[h] <= {CNT_W{1'b0}};
         end else if (prs_lut_wr_done && (prs_lut_wr_done_half == h[0])) begin
           half_wrote[h] <= half_wrote[h] + 1'b1;

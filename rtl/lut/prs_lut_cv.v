@@ -1,10 +1,9 @@
 // Correction entries of build R: queue, claims at entry and release to the accumulate stage.
 module prs_lut_cv #(
-    parameter integer ACC_W  = 40,  // entry bits per lane third at the port
-    parameter integer SUM_W  = 35,  // entry bits per lane third kept
-    parameter integer DEPTH  = 8,
-    parameter integer CNT_W  = 4,
-    parameter integer POP_AT = 4    // cycles from entry to the queue read
+    parameter integer ACC_W = 40,  // entry bits per lane third at the port
+    parameter integer SUM_W = 35,  // entry bits per lane third kept
+    parameter integer DEPTH = 8,
+    parameter integer CNT_W = 4
 ) (
     input  wire               clk,
     input  wire               rst_n,
@@ -21,6 +20,9 @@ module prs_lut_cv #(
 );
 
   localparam integer ENTRY_W = 3 * SUM_W;
+  // The entry is registered into s5, where the array control meets the
+  // accumulate stage, so it is read four cycles after entry.
+  localparam integer POP_AT = 4;
 
   // KEPT BITS
   // Every entry fits SUM_W bits, so the sign copies above them are not
@@ -44,15 +46,14 @@ module prs_lut_cv #(
   // the ones still free. Eight entries keep one lane row a cycle.
   wire               push = prs_cor_cv_valid && prs_lut_cv_ready;
   wire [ENTRY_W-1:0] queue_data;
-  /* verilator lint_off UNUSEDSIGNAL */  // for the bound checker
-  wire               queue_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [  CNT_W-1:0] queue_count;
   reg  [   POP_AT:1] claim_q;  // bit k: a claim made k cycles ago
   wire               pop = claim_q[POP_AT];
 
   assign prs_lut_cv_ready = (queue_count != DEPTH[CNT_W-1:0]);
 
+  // Pops follow the claims, so the valid output has no reader here.
+  /* verilator lint_off PINCONNECTEMPTY */
   prs_gated_fifo #(
       .WIDTH  (ENTRY_W),
       .DEPTH  (DEPTH),
@@ -64,10 +65,11 @@ module prs_lut_cv #(
       .push     (push),
       .push_data(push_data),
       .pop      (pop),
-      .valid    (queue_valid),
+      .valid    (),
       .count    (queue_count),
       .head     (queue_data)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // CLAIMS
   reg [CNT_W-1:0] free_count;  // entries in the queue and not claimed

@@ -30,14 +30,13 @@ module prs_lut_tilebuf #(
 
   // WRITE QUEUE
   // Each entry holds a whole lane row with its half and row index, and loads
-  // on its own gated clock, so it needs no enable mux.
+  // on its own gated clock, so it needs no enable mux. The writer pushes only
+  // in the cycle after wr_room, so a push always finds a free entry.
   localparam integer ENTRY_W = 1 + ROW_W + LROW_W;
 
   wire [ CNT_W-1:0] queue_count;
   wire              queue_valid;
-  wire              queue_in_ready = (queue_count != WQ_DEPTH[CNT_W-1:0]);
   wire              queue_pop;
-  wire              queue_push = prs_lut_wr_push && queue_in_ready;
   wire              head_half;
   wire [ ROW_W-1:0] head_row;
   wire [LROW_W-1:0] head_data;
@@ -51,7 +50,7 @@ module prs_lut_tilebuf #(
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (prs_seq_flush),
-      .push     (queue_push),
+      .push     (prs_lut_wr_push),
       .push_data({prs_lut_wr_half, prs_lut_wr_row, prs_lut_wr_data}),
       .pop      (queue_pop),
       .valid    (queue_valid),
