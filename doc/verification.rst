@@ -16,8 +16,10 @@ Unit testbenches (``dv/unit``) exist for the weight fetch, the decoder, the
 activation unit, the table builder, the array, the correction unit and
 dequantize, and each runs at both widths. The sequencer is tested at the top
 level only. The reset tests also run at four more seeds (``SEEDS`` in the
-``Makefile``), each changing the simulator's random initial values and the
-stimulus.
+``Makefile``). A seed changes the simulator's random initial values and the
+undefined read data of the RAM models. The top-level tests draw their jobs,
+port stalls and reset points from generators seeded by a number fixed in
+each test, so these are the same at every seed.
 
 Every unit testbench changes its inputs at a random point of each cycle,
 after the rising edge in either the high or the low phase but never on an
@@ -1426,10 +1428,8 @@ the same run. ``make mutants`` runs every row.
   model.
 - The sequencer's rows (M01, M08, M15, M16, M23, M30) run one top-level test
   each on a 24-lane build D copy of the whole block, a short test that kills
-  the row. The five tests named pass on the 24-lane model without a planted
-  line, although three of them (``test_registers``,
-  ``test_error_ring_access`` and ``test_error_descriptor_field``) are not in
-  ``L24_TESTS``. The runner names the sources of a copy relative to
+  the row. Each of these tests is in ``L24_TESTS``, so a row runs only
+  after its test has passed on the 24-lane model without a planted line. The runner names the sources of a copy relative to
   ``dv/tb`` and compiles through ccache when it is installed, so a copy's
   generated C++ differs from that of the unplanted tree only where the
   planted line is, and its model build reuses the other objects. In one such
@@ -1623,7 +1623,7 @@ updated to the committed files.
      - datapath
      - ``dv/unit/dq``
      - survived
-     - survives
+     - equivalent
    * - M23
      - ``seq``
      - datapath
@@ -1696,9 +1696,15 @@ updated to the committed files.
      - ``dv/unit/cor``
      - killed
      - killed
+   * - M35
+     - ``act``
+     - datapath
+     - ``dv/unit/act LANES=24``
+     - killed
+     - killed
 
-Of the 34 rows, 27 are killed, six are proved equivalent and one, M22, is a
-waived survivor. Every row built and every line was found.
+Of the 35 rows, 28 are killed and seven are proved equivalent. Every row
+built and every line was found.
 
 Survivors and equivalence proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1711,7 +1717,7 @@ qualify its readers, unmatched, and gave the partitions that then hold them
 to PDR (``abc pdr`` through SymbiYosys), which finds the inductive invariant
 by itself. eqy's SAT strategy proves the other partitions. The setups are in
 ``dv/mutants/eqy``, and ``make -C dv/mutants prove`` repeats them (through
-``dv/mutants/run.py --prove``). It proved all six in 1,008 s, two at a time
+``dv/mutants/run.py --prove``). It proved the six rows then marked equivalent in 1,008 s, two at a time
 on the loaded machine described under Cost. A RAM is read as the ASAP7 macro, declared as
 a black box, so its contents stay out of the proof and eqy proves its inputs
 equal instead. As a check that the setup can fail, the M05 setup with the

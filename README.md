@@ -108,7 +108,7 @@ in one make job pool sized by `nproc`. Each top-level model is built once
 and its tests then run in parallel, one simulator process per test, because
 a failed assertion stops the simulator. The reset tests run again at four
 more seeds (`SEEDS`), which change the simulator's random initial values and
-the stimulus. Each unit testbench runs at both widths. The planted test bugs
+the RAM models' undefined read data but not the jobs, stalls or reset points. Each unit testbench runs at both widths. The planted test bugs
 of a unit run once its testbench has passed in the same run, the
 sequencer's on 24-lane copies of the whole block after the 24-lane suite,
 and the step fails when an outcome differs from the table
