@@ -5,7 +5,6 @@ module prs_lut #(
 ) (
     clk,
     rst_n,
-    prs_seq_job_info,
     prs_seq_tc_lut_valid,
     prs_lut_tc_ready,
     prs_seq_tc_lut,
@@ -50,11 +49,6 @@ module prs_lut #(
 
   input wire clk;
   input wire rst_n;
-
-  // The array takes every job field it needs from the tile command.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [2*PRS_JI_W-1:0] prs_seq_job_info;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   input wire prs_seq_tc_lut_valid;
   output wire prs_lut_tc_ready;

@@ -482,7 +482,6 @@ module prs_top #(
   ) u_lut (
       .clk                 (clk),
       .rst_n               (rst_sync_n),
-      .prs_seq_job_info    (prs_seq_job_info),
       .prs_seq_tc_lut_valid(prs_seq_tc_lut_valid),
       .prs_lut_tc_ready    (prs_lut_tc_ready),
       .prs_seq_tc_lut      (prs_seq_tc_lut),

@@ -80,7 +80,7 @@ class Bench:
         for name in ("prs_seq_tc_lut_valid", "prs_dec_lr_valid", "prs_tbl_tw_valid",
                      "prs_tbl_tw_bank", "prs_tbl_tw_lane", "prs_tbl_tw_rep", "prs_tbl_tdone",
                      "prs_dq_credit", "prs_seq_flush", "prs_seq_tc_lut", "prs_dec_lr_data",
-                     "prs_tbl_tw_data", "prs_seq_job_info", "prs_cor_cv_valid",
+                     "prs_tbl_tw_data", "prs_cor_cv_valid",
                      "prs_cor_cv_data"):
             getattr(dut, name).value = 0
         for _ in range(5):
