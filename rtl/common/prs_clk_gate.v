@@ -7,9 +7,9 @@ module prs_clk_gate (
 
 `ifdef PRS_ASAP7
   ICGx1_ASAP7_75t_R u_icg (
-      .CLK(clk),
-      .ENA(en),
-      .SE (1'b0),
+      .CLK (clk),
+      .ENA (en),
+      .SE  (1'b0),
       .GCLK(gclk)
   );
 `else

@@ -1,4 +1,4 @@
-// Flop FIFO with registered outputs and a synchronous clear.
+// Flop FIFO with a synchronous clear and outputs decoded from its pointers and count.
 module prs_fifo #(
     parameter integer WIDTH = 8,
     parameter integer DEPTH = 4,
@@ -35,7 +35,7 @@ module prs_fifo #(
   reg [CNT_W-1:0] wr_ptr;
 
   wire push = in_valid && in_ready;
-  wire pop  = out_valid && out_ready;
+  wire pop = out_valid && out_ready;
 
   assign in_ready  = (count != DEPTH[CNT_W-1:0]);
   assign out_valid = (count != {CNT_W{1'b0}});

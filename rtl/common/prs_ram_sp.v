@@ -16,7 +16,17 @@ module prs_ram_sp #(
 
 `ifdef PRS_ASAP7
   localparam integer MACRO_D = 256;
-  localparam integer USE_MACRO = ((WIDTH % MACRO_W) == 0) && (DEPTH <= MACRO_D);
+  localparam integer USE_MACRO = 1;
+
+  // MACRO FIT CHECK
+  // Synthesis builds every RAM from macros. The undefined module stops
+  // elaboration for a width or depth the macro cannot hold, which would
+  // otherwise be built from flops.
+  generate
+    if (((WIDTH % MACRO_W) != 0) || (DEPTH > MACRO_D)) begin : g_fit_check
+      prs_ram_sp_macro_unfit u_fit_check ();
+    end
+  endgenerate
 `else
   localparam integer USE_MACRO = 0;
 `endif

@@ -16,10 +16,10 @@ module prs_seq_check #(
     input wire [      15:0] desc_index,
 
     // RESULT
-    output reg  [  JI_W-1:0] desc_info,
-    output reg               out_valid,
-    output reg  [       7:0] out_code,
-    output reg  [ADDR_W-1:0] out_loc
+    output reg [  JI_W-1:0] desc_info,
+    output reg              out_valid,
+    output reg [       7:0] out_code,
+    output reg [ADDR_W-1:0] out_loc
 );
 
   // The shared tables are included whole, so most entries go unused here.
@@ -62,21 +62,21 @@ module prs_seq_check #(
   // lengths and strides are whole beats, and a job that fails its checks never
   // runs, so their low six bits are not kept.
   always @(*) begin
-    desc_info                      = {JI_W{1'b0}};
-    desc_info[PRS_JI_BATCH+:4]     = batch[3:0];
-    desc_info[PRS_JI_N+:17]        = rows[16:0];
-    desc_info[PRS_JI_K+:16]        = cols[15:0];
-    desc_info[PRS_JI_PACK+:2]      = packing[1:0];
-    desc_info[PRS_JI_SMODE+:2]     = scale[1:0];
-    desc_info[PRS_JI_FLAGS+:4]     = flags[3:0];
-    desc_info[PRS_JI_W_ADDR+6+:34] = w_addr[39:6];
-    desc_info[PRS_JI_W_LEN+6+:26]  = w_len[31:6];
-    desc_info[PRS_JI_X_ADDR+6+:34] = x_addr[39:6];
-    desc_info[PRS_JI_X_STRIDE+6+:26] = x_stride[31:6];
-    desc_info[PRS_JI_Y_ADDR+6+:34] = y_addr[39:6];
-    desc_info[PRS_JI_Y_STRIDE+6+:26] = y_stride[31:6];
-    desc_info[PRS_JI_TAG+:32]      = read_bad ? 32'd0 : tag;
-    desc_info[PRS_JI_INDEX+:16]    = desc_index;
+    desc_info                            = {JI_W{1'b0}};
+    desc_info[PRS_JI_BATCH+:4]           = batch[3:0];
+    desc_info[PRS_JI_N+:17]              = rows[16:0];
+    desc_info[PRS_JI_K+:16]              = cols[15:0];
+    desc_info[PRS_JI_PACK+:2]            = packing[1:0];
+    desc_info[PRS_JI_SMODE+:2]           = scale[1:0];
+    desc_info[PRS_JI_FLAGS+:4]           = flags[3:0];
+    desc_info[PRS_JI_W_ADDR+6+:ADDR_W-6] = w_addr[ADDR_W-1:6];
+    desc_info[PRS_JI_W_LEN+6+:26]        = w_len[31:6];
+    desc_info[PRS_JI_X_ADDR+6+:ADDR_W-6] = x_addr[ADDR_W-1:6];
+    desc_info[PRS_JI_X_STRIDE+6+:26]     = x_stride[31:6];
+    desc_info[PRS_JI_Y_ADDR+6+:ADDR_W-6] = y_addr[ADDR_W-1:6];
+    desc_info[PRS_JI_Y_STRIDE+6+:26]     = y_stride[31:6];
+    desc_info[PRS_JI_TAG+:32]            = read_bad ? 32'd0 : tag;
+    desc_info[PRS_JI_INDEX+:16]          = desc_index;
   end
 
   // STAGE 1: FIELD FAILURES

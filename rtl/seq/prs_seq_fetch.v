@@ -14,7 +14,7 @@ module prs_seq_fetch #(
     input  wire [      15:0] ring_tail,
     input  wire              slot_free,
     output reg               tail_step,
-    output reg               alloc,
+    output wire              alloc,
 
     // DESCRIPTOR READ
     output reg               ar_valid,
@@ -41,18 +41,17 @@ module prs_seq_fetch #(
 
   assign idle       = (state == ST_IDLE);
   assign desc_valid = (state == ST_DATA) && r_valid;
+  assign alloc      = tail_step;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state     <= ST_IDLE;
       tail_step <= 1'b0;
-      alloc     <= 1'b0;
       ar_valid  <= 1'b0;
       ar_addr   <= {ADDR_W{1'b0}};
       index     <= 16'd0;
     end else begin
       tail_step <= start;
-      alloc     <= start;
       case (state)
         ST_IDLE: begin
           if (start) begin

@@ -35,14 +35,14 @@ module prs_seq_job #(
     input wire [ADDR_W-1:0] dq_st_loc,
 
     // STATE
-    output reg              busy,
-    output reg [  JI_W-1:0] info,
-    output reg              wf_done,
-    output reg              act_done,
-    output reg              tile_done,
-    output reg              err_valid,
-    output reg [       7:0] err_code,
-    output reg [ADDR_W-1:0] err_loc,
+    output reg               busy,
+    output wire [  JI_W-1:0] info,
+    output reg               wf_done,
+    output reg               act_done,
+    output reg               tile_done,
+    output reg               err_valid,
+    output reg  [       7:0] err_code,
+    output reg  [ADDR_W-1:0] err_loc,
 
     // DERIVED
     output wire runnable,
@@ -157,17 +157,14 @@ module prs_seq_job #(
   // JOB RECORD
   // The record is written whole from the descriptor beat, two cycles before
   // the check result loads the slot, on its own gated clock.
-  wire info_clk;
-
-  prs_clk_gate u_info_gate (
+  prs_gated_reg #(
+      .WIDTH(JI_W)
+  ) u_info (
       .clk (clk),
-      .en  (capture),
-      .gclk(info_clk)
+      .load(capture),
+      .d   (capture_info),
+      .q   (info)
   );
-
-  always @(posedge info_clk) begin
-    info <= capture_info;
-  end
 
   // FIRST ERROR
   always @(posedge clk or negedge rst_n) begin

@@ -9,12 +9,12 @@ module prs_seq_slice #(
     input  wire [WIDTH-1:0] in_data,
     output reg              out_valid,
     input  wire             out_ready,
-    output reg  [WIDTH-1:0] out_data
+    output wire [WIDTH-1:0] out_data
 );
 
-  reg             alive;  // no transfer is taken in reset
-  reg             skid_valid;
-  reg [WIDTH-1:0] skid_data;
+  reg              alive;  // no transfer is taken in reset
+  reg              skid_valid;
+  wire [WIDTH-1:0] skid_data;
 
   assign in_ready = alive && !skid_valid;
 
@@ -41,27 +41,23 @@ module prs_seq_slice #(
   wire take = in_valid && in_ready;
   wire out_load = (!out_valid || out_ready) && (skid_valid || take);
   wire skid_load = out_valid && !out_ready && take;
-  wire out_clk;
-  wire skid_clk;
 
-  prs_clk_gate u_out_gate (
+  prs_gated_reg #(
+      .WIDTH(WIDTH)
+  ) u_out (
       .clk (clk),
-      .en  (out_load),
-      .gclk(out_clk)
+      .load(out_load),
+      .d   (skid_valid ? skid_data : in_data),
+      .q   (out_data)
   );
 
-  prs_clk_gate u_skid_gate (
+  prs_gated_reg #(
+      .WIDTH(WIDTH)
+  ) u_skid (
       .clk (clk),
-      .en  (skid_load),
-      .gclk(skid_clk)
+      .load(skid_load),
+      .d   (in_data),
+      .q   (skid_data)
   );
-
-  always @(posedge out_clk) begin
-    out_data <= skid_valid ? skid_data : in_data;
-  end
-
-  always @(posedge skid_clk) begin
-    skid_data <= in_data;
-  end
 
 endmodule

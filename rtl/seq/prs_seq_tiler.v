@@ -235,20 +235,15 @@ module prs_seq_tiler #(
   generate
     for (index = 0; index < DEPTH; index = index + 1) begin : g_entry
       localparam [PTR_W-1:0] SELF = index;
-      wire gclk;
-      reg [TC_W-1:0] entry_q;
 
-      prs_clk_gate u_gate (
+      prs_gated_reg #(
+          .WIDTH(TC_W)
+      ) u_entry (
           .clk (clk),
-          .en  (push && (write_ptr == SELF)),
-          .gclk(gclk)
+          .load(push && (write_ptr == SELF)),
+          .d   (tile_out),
+          .q   (stored[index])
       );
-
-      always @(posedge gclk) begin
-        entry_q <= tile_out;
-      end
-
-      assign stored[index] = entry_q;
     end
   endgenerate
 
@@ -293,10 +288,10 @@ module prs_seq_tiler #(
     end
   endgenerate
 
-  assign user_ready[0] = prs_dec_tc_ready;
-  assign user_ready[1] = prs_tbl_tc_ready;
-  assign user_ready[2] = prs_lut_tc_ready;
-  assign user_ready[3] = prs_dq_tc_ready;
+  assign user_ready[0]        = prs_dec_tc_ready;
+  assign user_ready[1]        = prs_tbl_tc_ready;
+  assign user_ready[2]        = prs_lut_tc_ready;
+  assign user_ready[3]        = prs_dq_tc_ready;
 
   assign prs_seq_tc_dec_valid = user_valid[0];
   assign prs_seq_tc_tbl_valid = user_valid[1];
