@@ -53,9 +53,12 @@ Setup
 -----
 
 - The slang frontend reads the RTL with ``PRS_ASAP7`` defined, so
-  ``prs_ram_sp`` places ``fakeram7_256x256`` macros for every RAM that is a
-  multiple of 256 bits wide and at most 256 words deep. Any other memory is
-  built from flops, and the flow refuses one over 4,096 bits.
+  ``prs_ram_sp`` places ``fakeram7_256x256`` macros for every RAM. A RAM
+  must be a multiple of 256 bits wide and at most 256 words deep. Any other
+  shape stops elaboration at the undefined module ``prs_ram_sp_macro_unfit``
+  rather than being built from flops. A memory inferred outside
+  ``prs_ram_sp`` is built from flops, and the flow refuses one over 4,096
+  bits.
 - ``SYNTH_ARGS = -noabc`` only skips the generic ABC pass inside Yosys
   ``synth``. Cells are still mapped by the flow's own ABC script against the
   WC libraries at the 1,739 ps period. ``ADDER_MAP_FILE`` is empty, so adders
