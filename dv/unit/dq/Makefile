@@ -35,7 +35,40 @@ BUILD_ARGS += OPT_FAST=$(SIM_OPT) OPT_GLOBAL=$(SIM_OPT)
 # each build with its own results file, and the first failure stops the run.
 .DEFAULT_GOAL := regress
 
+# VPI sees the ports of the top and only the internal signals the tests use.
+# cocotb's --public-flat-rw is taken out below, because with every signal
+# writable Verilator evaluates most of the logic again on each call from the
+# testbench. A test that touches another internal signal adds it here as
+# module:signal.
+TOP_PORTS := $(shell sed -nE 's/^ *(input|output) [^;]*[] ]([a-z_0-9]+);.*/\2/p' $(RTL_ROOT)/rtl/dq/prs_dq.v)
+ifeq ($(TOP_PORTS),)
+$(error no ports found in rtl/dq/prs_dq.v)
+endif
+VPI_SIGNALS := $(addprefix prs_dq:,$(TOP_PORTS)) \
+               prs_dq:bd_pop prs_dq:bd_count prs_dq:claimed prs_dq:commits prs_dq:half_state \
+               prs_dq:issue_half prs_dq:pass_count prs_dq:sc_beat prs_dq:tc_pr_ptr prs_dq:tc_sc_ptr \
+               prs_dq:tc_wr_ptr prs_dq:write_half prs_dq:writer_active \
+               prs_dq_write:aw_busy prs_dq_write:aw_token prs_dq_write:aw_valid prs_dq_write:beat_held \
+               prs_dq_write:out_count prs_dq_write:rd_beat prs_dq_write:rd_busy prs_dq_write:rd_phase \
+               prs_dq_write:rd_token prs_dq_write:w_bursts prs_dq_write:w_valid \
+               prs_dq_issue:f0_end prs_dq_issue:f0_valid prs_dq_issue:ret_busy prs_dq_issue:ret_due
+VPI_CONFIG := $(SIM_BUILD)/vpi.vlt
+CUSTOM_COMPILE_DEPS += $(VPI_CONFIG)
+
 include $(shell cocotb-config --makefiles)/Makefile.sim
+
+# The file is replaced only when the list changed, so the model is rebuilt
+# then and not after other edits of this file.
+.PHONY: vpi-config
+$(VPI_CONFIG): vpi-config | $(SIM_BUILD)
+	@printf '`verilator_config\n' > $@.new
+	@$(foreach signal,$(VPI_SIGNALS),printf 'public_flat_rw -module "%s" -var "%s"\n' \
+	  '$(word 1,$(subst :, ,$(signal)))' '$(word 2,$(subst :, ,$(signal)))' >> $@.new;)
+	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
+
+# Set for the Verilator step only, so that a make called from this one does
+# not inherit the file of this build.
+$(SIM_BUILD)/Vtop.mk: COMPILE_ARGS := $(filter-out --public-flat-rw,$(COMPILE_ARGS)) $(VPI_CONFIG)
 
 .PHONY: regress model
 model:

@@ -38,4 +38,30 @@ COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
 export COCOTB_RANDOM_SEED := $(SEED)
 export LANES BUILD_R
 
+# VPI sees the ports of the top and only the internal signals the tests use.
+# cocotb's --public-flat-rw is taken out below, because with every signal
+# writable Verilator evaluates most of the logic again on each call from the
+# testbench. A test that touches another internal signal adds it here as
+# module:signal.
+TOP_PORTS := $(shell sed -nE 's/^ *(input|output) [^;]*[] ]([a-z_0-9]+);.*/\2/p' $(SOURCES)/rtl/lut/prs_lut.v)
+ifeq ($(TOP_PORTS),)
+$(error no ports found in rtl/lut/prs_lut.v)
+endif
+VPI_SIGNALS := $(addprefix prs_lut:,$(TOP_PORTS))
+VPI_CONFIG := $(SIM_BUILD)/vpi.vlt
+CUSTOM_COMPILE_DEPS += $(VPI_CONFIG)
+
 include $(shell cocotb-config --makefiles)/Makefile.sim
+
+# The file is replaced only when the list changed, so the model is rebuilt
+# then and not after other edits of this file.
+.PHONY: vpi-config
+$(VPI_CONFIG): vpi-config | $(SIM_BUILD)
+	@printf '`verilator_config\n' > $@.new
+	@$(foreach signal,$(VPI_SIGNALS),printf 'public_flat_rw -module "%s" -var "%s"\n' \
+	  '$(word 1,$(subst :, ,$(signal)))' '$(word 2,$(subst :, ,$(signal)))' >> $@.new;)
+	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
+
+# Set for the Verilator step only, so that a make called from this one does
+# not inherit the file of this build.
+$(SIM_BUILD)/Vtop.mk: COMPILE_ARGS := $(filter-out --public-flat-rw,$(COMPILE_ARGS)) $(VPI_CONFIG)

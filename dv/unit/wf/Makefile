@@ -28,4 +28,33 @@ export RANDOM_SEED := $(SEED)
 # The bench draws its drive points from cocotb's seed, which SEED sets
 export COCOTB_RANDOM_SEED := $(SEED)
 
+# VPI sees the ports of the top and only the internal signals the tests use.
+# cocotb's --public-flat-rw is taken out below, because with every signal
+# writable Verilator evaluates most of the logic again on each call from the
+# testbench. A test that touches another internal signal adds it here as
+# module:signal.
+TOP_PORTS := $(shell sed -nE 's/^ *(input|output) [^;]*[] ]([a-z_0-9]+);.*/\2/p' $(SOURCES)/rtl/wf/prs_wf.v)
+ifeq ($(TOP_PORTS),)
+$(error no ports found in rtl/wf/prs_wf.v)
+endif
+VPI_SIGNALS := $(addprefix prs_wf:,$(TOP_PORTS)) \
+               prs_wf_rob:prs_wf_bank_block prs_wf_rob:prs_wf_drain_beat prs_wf_rob:prs_wf_drain_go \
+               prs_wf_rob:prs_wf_slot_busy prs_wf_rob:prs_wf_w_entry_s2 prs_wf_rob:prs_wf_w_valid_s2 \
+               prs_wf_rob:skid_held
+VPI_CONFIG := $(SIM_BUILD)/vpi.vlt
+CUSTOM_COMPILE_DEPS += $(VPI_CONFIG)
+
 include $(shell cocotb-config --makefiles)/Makefile.sim
+
+# The file is replaced only when the list changed, so the model is rebuilt
+# then and not after other edits of this file.
+.PHONY: vpi-config
+$(VPI_CONFIG): vpi-config | $(SIM_BUILD)
+	@printf '`verilator_config\n' > $@.new
+	@$(foreach signal,$(VPI_SIGNALS),printf 'public_flat_rw -module "%s" -var "%s"\n' \
+	  '$(word 1,$(subst :, ,$(signal)))' '$(word 2,$(subst :, ,$(signal)))' >> $@.new;)
+	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
+
+# Set for the Verilator step only, so that a make called from this one does
+# not inherit the file of this build.
+$(SIM_BUILD)/Vtop.mk: COMPILE_ARGS := $(filter-out --public-flat-rw,$(COMPILE_ARGS)) $(VPI_CONFIG)
