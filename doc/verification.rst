@@ -1285,8 +1285,8 @@ The CI command with ``RTL_COVERAGE=1`` took 3,131 s on eight cores that
 layout, synthesis and gate-level runs shared (load average about 15). It was
 not timed on an idle machine or on two cores.
 
-Visibility of the top-level models
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Visibility of the simulation models
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 cocotb builds a Verilator model with ``--public-flat-rw``, which makes every
 signal readable and writable over VPI. Verilator must then assume that any
@@ -1314,7 +1314,7 @@ signals public:
      - ``ArrayMonitor``, the array use figure
 
 A test that reads or sets another internal signal must add it to
-``VPI_SIGNALS``. The unit testbenches keep ``--public-flat-rw``.
+``VPI_SIGNALS``.
 
 The stimulus, the assertions and the cycle-by-cycle behaviour at the ports
 are unchanged. Two things differ from a model built with every signal
@@ -1353,6 +1353,134 @@ cache, three compile jobs, on a machine shared with layout runs:
      - 1,704.1 (67 passed, 3 known issues, 0 failed)
 
 The generated C++ fell from 70.9 MB in 247 files to 32.3 MB in 132 files.
+
+The unit testbenches in ``dv/unit`` are built the same way. Each Makefile
+writes ``vpi.vlt`` into its model's build folder from its own
+``VPI_SIGNALS``, and removes ``--public-flat-rw`` for the Verilator step only,
+so that the second build that ``dv/unit/dec`` and ``dv/unit/dq`` start from
+their first one does not inherit the first build's file. The ports of the
+unit's top module are read from its RTL file, whose port declarations are
+one per line, and the make run stops when none are found. No unit test reads
+a parameter over VPI, so parameters are not public. The internal signals are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Module
+     - Signals
+     - Used by
+   * - ``wf``
+     - ``prs_wf_rob``
+     - ``prs_wf_bank_block``, ``prs_wf_drain_beat``, ``prs_wf_drain_go``,
+       ``prs_wf_w_entry_s2``, ``prs_wf_w_valid_s2``
+     - ``count_bank_events``, the bank conflict counts
+   * -
+     - ``prs_wf_rob``
+     - ``prs_wf_slot_busy``
+     - ``watch_slots`` in ``test_port_idle_reordered``
+   * -
+     - ``prs_wf_rob``
+     - ``skid_held`` (in ``g_bank``)
+     - the ``same_bank`` beat order
+   * - ``dec``
+     - ``prs_dec``
+     - ``cur_slot``, ``cur_valid``
+     - the cycle trace printed when ``DEC_TRACE`` is set
+   * - ``dq``
+     - ``prs_dq``
+     - ``bd_pop``
+     - ``measure_rate``
+   * -
+     - ``prs_dq``
+     - ``bd_count``, ``claimed``, ``commits``, ``half_state``,
+       ``issue_half``, ``pass_count``, ``sc_beat``, ``tc_pr_ptr``,
+       ``tc_sc_ptr``, ``tc_wr_ptr``, ``write_half``, ``writer_active``
+     - the state dump of a stuck test
+   * -
+     - ``prs_dq_write``
+     - ``aw_busy``, ``aw_token``, ``aw_valid``, ``beat_held``,
+       ``out_count``, ``rd_beat``, ``rd_busy``, ``rd_phase``, ``rd_token``,
+       ``w_bursts``, ``w_valid``
+     - the state dump of a stuck test
+   * -
+     - ``prs_dq_issue``
+     - ``f0_end``, ``f0_valid``, ``ret_busy``, ``ret_due``
+     - ``watch_span_returns``, ``test_span_return`` at 24 lanes
+
+The ``act``, ``tbl``, ``lut`` and ``cor`` tests use the ports only. The
+trace of ``dv/unit/dec`` and the dump of ``dv/unit/dq`` run only when
+``DEC_TRACE`` is set or a test is stuck, so a passing suite does not show
+that their signals are public. We checked those against the VPI tables of
+the generated C++ of all 20 unit models instead.
+
+Every test of the 13 unit targets of ``make test-unit`` passed with the
+reduced visibility and ``RTL_COVERAGE=1``. The coverage caveat of the
+top-level models applies to the unit models as well, because combinational
+blocks are evaluated fewer times. ``make coverage`` has not been run on
+these models.
+
+Measured per testbench at one configuration, with a cold compiler cache
+(``CCACHE_DISABLE=1``), three compile jobs and no counters, on a machine
+shared with layout runs (load average 16 to 22). The compile is
+``make -C dv/unit/<unit> <build folder>/Vtop`` and the tests are
+``make -C dv/unit/<unit> sim`` on that model. Times are processor seconds
+(user and system) of the make command and its children, including Python.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Compile, every signal public (CPU s)
+     - Compile, ports and listed signals (CPU s)
+     - Tests, every signal public (CPU s)
+     - Tests, ports and listed signals (CPU s)
+   * - ``wf``
+     - 73.6
+     - 69.9
+     - 13.5
+     - 15.2
+   * - ``dec``, ``BUILD_R`` = 1
+     - 126.5
+     - 81.8
+     - 88.0
+     - 71.1
+   * - ``act``
+     - 77.7
+     - 71.4
+     - 37.2
+     - 35.3
+   * - ``tbl``, ``BUILD_R`` = 0
+     - 67.6
+     - 62.3
+     - 19.5
+     - 19.6
+   * - ``lut``, ``BUILD_R`` = 0
+     - 263.8
+     - 143.3
+     - 86.9
+     - 36.7
+   * - ``dq``, ``BUILD_R`` = 0
+     - 93.4
+     - 75.3
+     - 35.0
+     - 28.7
+   * - ``cor``
+     - 138.1
+     - 127.9
+     - 10.4
+     - 7.8
+   * - All seven
+     - 840.9
+     - 631.9
+     - 290.6
+     - 214.5
+
+All configurations are at 96 lanes. The generated C++ of the array model
+fell from 27.5 MB in 122 files to 9.8 MB in 44 files, and that of the
+decoder from 9.8 MB to 2.7 MB. The tests of ``wf``, ``act`` and
+``tbl`` spend most of their time in Python, so their times hardly change,
+and differences of 10 % there are within the noise of the shared machine.
 
 Gate-level tests
 ----------------
