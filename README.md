@@ -144,7 +144,8 @@ their suites run long and -O2 made a long test 12 % slower. They are built
 without cocotb's `--public-flat-rw`. Only the ports and the internal signals
 named in `VPI_SIGNALS` (`dv/tb/Makefile`) are visible over VPI, which made
 the 96-lane model compile in 40 % of the processor time and run a long test
-2.5 times faster. Every planted test bug's copy compiles through ccache, and
+2.5 times faster. The unit testbenches are built the same way, each
+with its own list. Every planted test bug's copy compiles through ccache, and
 a copy's generated C++ differs from the others' only in the planted module.
 In a coverage run the copies build their unit testbench with the same
 counters as the unit runs, and a row starts only after every build of its
