@@ -7,7 +7,7 @@ from env import now_cycle, pause_generator
 from prs_model import job as jb
 from prs_model import packing as pk
 from prs_model import stream as st
-from test_errors import fail_second_read
+from test_errors import check_nothing_written, fail_second_read, forbidden_outputs
 from test_top import RING_BASE, RING_SLOTS, expect_codes, first_cycle, full_job, resume_and_check, start
 
 BEAT = 64
@@ -148,14 +148,17 @@ async def drain_trial(tb, stage, mark):
     the job's activations have passed. The weight port withholds every beat
     for DRAIN_HOLD cycles after it and then returns the rest, so the drain
     cannot end while bursts are out. The next job's activation reads stop at
-    the flush request, which is how the ports show it.
+    the flush request, which is how the ports show it. No output of either
+    job may be written before the reset.
     """
     dut = tb.dut
     failing = tb.factory.make(256, 384)
     following = tb.factory.make(8, 4096, batch=4)
     tb.add_fault("w_read", failing.desc.w_addr)
+    forbidden = []
     for image in (failing, following):
         tb.place(image)
+        forbidden += forbidden_outputs(tb, image)
     slot = tb.model.slot_address(tb.model.head)
     events = len(tb.monitor.events)
     await tb.write_reg(jb.REG_RING_HEAD, tb.write_descriptors([failing, following]))
@@ -185,6 +188,7 @@ async def drain_trial(tb, stage, mark):
                 "activation beats, the last %s cycles before", stage, mark, edge - fault, beats_left,
                 sum(beats for _, beats in reads), 2 * d.batch * token_beats(d),
                 edge - reads[-1][0] if reads else None)
+    check_nothing_written(tb, forbidden, events)
     assert reads, "the next job read no activations before the reset"
     assert sum(beats for _, beats in reads) < 2 * d.batch * token_beats(d), "the next job read all its activations"
     assert edge - reads[-1][0] >= AR_SILENCE, \

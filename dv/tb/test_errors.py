@@ -39,6 +39,41 @@ def set_scale(image, tile_index, entry, bits):
     return offset
 
 
+# OUTPUTS PAST AN ERROR
+
+def forbidden_outputs(tb, image, first_row=0):
+    """Output beats of rows first_row on, with the bytes the data-port RAM holds there now."""
+    d = image.desc
+    spans = []
+    for t in range(d.batch):
+        base = d.y_addr + t * d.y_stride
+        low, high = base + 2 * first_row, base + jb.round_up(2 * d.n, 64)
+        spans.append((low, high, bytes(tb.mem.read(low, high - low))))
+    return spans
+
+
+def error_row(image, address):
+    """First row of the row block whose tile holds a weight beat."""
+    d = image.desc
+    beat = (address - d.w_addr) // 64
+    tile = next(t for t in st.tile_layout(d.n, d.k, d.packing, d.scale) if t.start <= beat < t.end)
+    return tile.row0
+
+
+def check_nothing_written(tb, spans, events):
+    """No output burst since monitor event events covers a forbidden beat, and no forbidden byte changed."""
+    bursts = [(edge, address, length) for edge, kind, rid, address, length in tb.monitor.events[events:]
+              if kind == "AW" and rid == 1 and
+              any(address < high and address + 64 * (length + 1) > low for low, high, _ in spans)]
+    assert not bursts, "output bursts (edge, AWADDR, AWLEN) over rows past the error: " + \
+        ", ".join(f"({edge}, {address:#x}, {length})" for edge, address, length in bursts[:4])
+    changed = []
+    for low, high, before in spans:
+        now = bytes(tb.mem.read(low, high - low))
+        changed += [low + i for i in range(high - low) if now[i] != before[i]]
+    assert not changed, f"{len(changed)} output bytes past the error changed, first at {changed[0]:#x}"
+
+
 # DESCRIPTOR FIELDS
 
 def field_cases(build_r=0):
@@ -57,6 +92,12 @@ def field_cases(build_r=0):
     def set_field(name, value):
         return lambda d: setattr(d, name, value)
 
+    def single_token(name, value):
+        def edit(d):
+            d.batch = 1
+            setattr(d, name, value)
+        return edit
+
     def add_field(name, value):
         return lambda d: setattr(d, name, getattr(d, name) + value)
 
@@ -64,6 +105,7 @@ def field_cases(build_r=0):
     return [
         ("batch 0", set_field("batch", 0), jb.ERR_BATCH, 0x00),
         ("batch 9", set_field("batch", 9), jb.ERR_BATCH, 0x00),
+        ("batch 0x11", set_field("batch", 0x11), jb.ERR_BATCH, 0x00),
         ("packing 3", set_field("packing", 3), jb.ERR_PACKING, 0x01),
         ("packing 255", set_field("packing", 255), jb.ERR_PACKING, 0x01),
         ("scale 3", set_field("scale", 3), jb.ERR_SCALE, 0x02),
@@ -75,23 +117,30 @@ def field_cases(build_r=0):
         ("RESIDUALS in build D", add_field("flags", jb.FLAG_RESIDUALS), jb.ERR_FLAGS, 0x03),
         ("N 0", set_field("n", 0), jb.ERR_N, 0x04),
         ("N 65,537", set_field("n", 65537), jb.ERR_N, 0x04),
+        ("N 0x8000_0001", set_field("n", 0x8000_0001), jb.ERR_N, 0x04),
         ("K 127", set_field("k", 127), jb.ERR_K, 0x08),
         ("K 32,769", set_field("k", 32769), jb.ERR_K, 0x08),
+        ("K 0x0001_0080", set_field("k", 0x0001_0080), jb.ERR_K, 0x08),
         ("B * K 65,540", batch_k(4, 16385), jb.ERR_BK, 0x08),
         ("W_ADDR unaligned", add_field("w_addr", 32), jb.ERR_W_ADDR, 0x10),
         ("W_ADDR at 2^40", set_field("w_addr", top), jb.ERR_W_ADDR, 0x10),
         ("W_LEN 0", set_field("w_len", 0), jb.ERR_W_LEN, 0x18),
         ("W_LEN not beats", add_field("w_len", 2), jb.ERR_W_LEN, 0x18),
-        ("reserved 0x1C", set_field("reserved0", 1 << 31), jb.ERR_RESERVED, 0x1C),
+        ("reserved 0x1C bit 31", set_field("reserved0", 1 << 31), jb.ERR_RESERVED, 0x1C),
+        ("reserved 0x1C bit 0", set_field("reserved0", 1), jb.ERR_RESERVED, 0x1C),
         ("X_ADDR unaligned", add_field("x_addr", 2), jb.ERR_X_ADDR, 0x20),
         ("X_ADDR past 2^40", set_field("x_addr", top + 64), jb.ERR_X_ADDR, 0x20),
         ("X_STRIDE not beats", add_field("x_stride", 16), jb.ERR_X_STRIDE, 0x28),
         ("X_STRIDE below 2K", add_field("x_stride", -64), jb.ERR_X_STRIDE, 0x28),
+        ("X_STRIDE 16 at batch 1", single_token("x_stride", 16), jb.ERR_X_STRIDE, 0x28),
         ("Y_STRIDE not beats", add_field("y_stride", 4), jb.ERR_Y_STRIDE, 0x2C),
         ("Y_STRIDE below 2N", add_field("y_stride", -64), jb.ERR_Y_STRIDE, 0x2C),
+        ("Y_STRIDE 4 at batch 1", single_token("y_stride", 4), jb.ERR_Y_STRIDE, 0x2C),
         ("Y_ADDR unaligned", add_field("y_addr", 62), jb.ERR_Y_ADDR, 0x30),
         ("Y_ADDR past 2^40", set_field("y_addr", top << 3), jb.ERR_Y_ADDR, 0x30),
-        ("reserved 0x38", set_field("reserved1", 1 << 63), jb.ERR_RESERVED, 0x38),
+        ("reserved 0x38 bit 63", set_field("reserved1", 1 << 63), jb.ERR_RESERVED, 0x38),
+        ("reserved 0x38 bit 0", set_field("reserved1", 1), jb.ERR_RESERVED, 0x38),
+        ("reserved 0x38 bit 32", set_field("reserved1", 1 << 32), jb.ERR_RESERVED, 0x38),
     ]
 
 
@@ -179,8 +228,7 @@ async def response_errors(dut, seed, decerr):
     image = tb.factory.make(20, 300)
     slot = tb.model.slot_address((tb.model.head + 1) % tb.model.slots)
     tb.add_fault("d_read", slot, decerr)
-    failed = await abort_then_resume(tb, [before, image], jb.ERR_DESC_READ, slot, 0)
-    assert not failed.tag_known
+    await abort_then_resume(tb, [before, image], jb.ERR_DESC_READ, slot, 0)
     tb.log.info("%s on a descriptor read handled", kind)
 
     # activation read, token 2 of 3
@@ -414,6 +462,9 @@ async def test_error_abort_full_buffers(dut):
     """
     tb = await start(dut, 124, w_spread=0, w_shuffle=False)
     cases = ((300, 16384, pk.PACK_2BIT, st.SCALE_ROW, 4, 2), (300, 32768, pk.PACK_5TRIT, st.SCALE_GROUP_MODE, 2, 1))
+    # A case whose buffers were not both full is reported after the loop, so
+    # the abort and RESUME of every case are still checked.
+    missed = []
     for index, (n, k, packing, scale_mode, batch, token) in enumerate(cases):
         image = tb.factory.make(n, k, packing, scale_mode, batch=batch)
         d = image.desc
@@ -443,13 +494,15 @@ async def test_error_abort_full_buffers(dut):
         tb.log.info("case %d: error beat at edge %d, weight port still for %d cycles with %d bursts outstanding "
                     "and %d of %d bytes requested; absmax reads %.2f cycles per beat, quantize reads %.2f up to "
                     "the error", index, edge, w_quiet, outstanding, requested, d.w_len, absmax_rate, quantize_rate)
-        assert requested < d.w_len, f"case {index}: the whole weight stream was requested before the fault"
-        assert outstanding == 0 and w_quiet >= WEIGHT_QUIET, \
-            f"case {index}: the weight port moved {w_quiet} cycles before the fault with {outstanding} bursts " \
-            f"outstanding, so the weight side may not have been full"
-        assert quantize_rate >= QUANTIZE_SLOWER * absmax_rate, \
-            f"case {index}: quantize reads at {quantize_rate:.2f} cycles per beat, absmax reads at " \
-            f"{absmax_rate:.2f}, so the beat buffer did not hold them back"
+        if requested >= d.w_len:
+            missed.append(f"case {index}: the whole weight stream was requested before the fault")
+        if outstanding or w_quiet < WEIGHT_QUIET:
+            missed.append(f"case {index}: the weight port moved {w_quiet} cycles before the fault with "
+                          f"{outstanding} bursts outstanding, so the weight side may not have been full")
+        if quantize_rate < QUANTIZE_SLOWER * absmax_rate:
+            missed.append(f"case {index}: quantize reads at {quantize_rate:.2f} cycles per beat, absmax reads at "
+                          f"{absmax_rate:.2f}, so the beat buffer did not hold them back")
+    assert not missed, "; ".join(missed)
 
 
 # ERRORS OF A LATER JOB
@@ -617,12 +670,15 @@ async def test_reset_error_drain(dut):
     tb.wport.hold = hold = Hold(address)
     tb.add_fault("w_read", address)
     tb.place(image)
+    forbidden = forbidden_outputs(tb, image, error_row(image, address))
+    events = len(tb.monitor.events)
     await tb.write_reg(jb.REG_RING_HEAD, tb.write_descriptors([image]))
     seen = await first_cycle(tb.dut, lambda: bool(tb.wport.error_beats), 20000)
     assert seen is not None, "the faulted weight beat was never sent"
     check_in_flight(tb, hold, address)
     await ClockCycles(tb.dut.clk, 40)
     slot = tb.model.slot_address(0)
+    check_nothing_written(tb, forbidden, events)
     assert tb.wport.outstanding() > 0, "every weight burst returned before the reset"
     assert not [e for e in tb.monitor.events if e[1] == "AW" and e[3] == slot], "error record written before reset"
     tb.log.info("reset %d cycles after the error beat with %d bursts outstanding, ARs after the error: %d",

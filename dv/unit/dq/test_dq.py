@@ -509,16 +509,36 @@ def set_sums(job, fn):
             t["sums"][key] = fn(t, key, t["sums"][key])
 
 
+def is_subnormal(bits):
+    return (bits & 0x7F80) == 0
+
+
+def signed_zero(total, ws):
+    """A subnormal scale counts as a zero of its own sign, and an integer zero sum as +0."""
+    return 0x8000 if (total < 0) != bool(ws & 0x8000) else 0x0000
+
+
+def check_subnormal_scale_rows(y, cases):
+    """Outputs of rows with a subnormal scale, every token's activation scale positive."""
+    for r in [r for r, (_, ws) in enumerate(cases) if is_subnormal(ws)]:
+        total, ws = cases[r]
+        want = signed_zero(total, ws)
+        seen = {y[key] for key in y if key[1] == r}
+        assert seen == {want}, f"row {r}: sum {total}, scale {ws:#06x} gives {sorted(map(hex, seen))}, " \
+                               f"expected {want:#06x}"
+
+
 @cocotb.test()
 async def test_directed_row(dut):
     """Ties, tiny and huge scales, subnormal results, overflow and signed zeros, per row."""
     bench, rng = await start(dut, 1)
-    job = Job(rng, 0, ROW, 2, 24, 384, 0x10000, 64 * 4, absmax=[0x42FE, 0x3F80])
+    job = Job(rng, 0, ROW, 2, 28, 384, 0x10000, 64 * 4, absmax=[0x42FE, 0x3F80])
     fill_random(job, rng)
     tile = job.tiles[-1]
     cases = [
         (0, 0x3F80), (5, 0x3F80), (-5, 0x3F80), (0, 0xBF80),          # zeros and signs
-        (1, 0x0001), (7, 0x0040),                                       # subnormal scale is zero
+        (1, 0x0001), (7, 0x0040), (-3, 0x007F),                         # subnormal scale is zero
+        (5, 0x8001), (-5, 0x807F), (0, 0x8001),                         # of its own sign
         (3, 0x0080), (1, 0x0080), (255, 0x0080), (-129, 0x0080),        # BF16 subnormal results
         ((1 << 21) - 1, 0x7F7F), (-(1 << 21), 0x7F7F), (1, 0x7F7F),     # overflow and huge
         (257, 0x3F80), (259, 0x3F80), (385, 0x3B80), (127, 0x3C01),     # ties in the rounding
@@ -533,6 +553,7 @@ async def test_directed_row(dut):
     await bench.run_jobs([job])
     count = check_memory(bench, [job])
     assert bench.status == [(0, 0, 0)]
+    check_subnormal_scale_rows(expected_outputs(job), cases)
     dut._log.info("directed per-row outputs checked: %d", count)
 
 
@@ -563,6 +584,36 @@ async def test_directed_group(dut):
     y = expected_outputs(job)
     assert y[(0, 0)] == 0x3F80, f"cancellation case gives {y[(0, 0)]:#06x}"
     assert bench.status == [(1, 0, 0)]
+
+
+SUBNORMAL_SCALES = (0x0001, 0x007F, 0x8001, 0x807F)
+
+
+@cocotb.test()
+async def test_directed_tensor_subnormal(dut):
+    """Subnormal tensor scales of both signs: every output is a zero of the sign of A times the scale."""
+    bench, rng = await start(dut, 17)
+    totals = [5, -5, 0, 1, -1, (1 << 21) - 1, -(1 << 21)]
+    jobs = []
+    for i, ws in enumerate(SUBNORMAL_SCALES):
+        job = Job(rng, i % 2, TENSOR, 2, 7, 500, 0x30000 + 0x1000 * i, 64, absmax=[0x42FE, 0x3F80])
+        fill_random(job, rng)
+        job.ws_tensor = ws
+        job.tiles[0]["scales"] = [ws]
+        for t in job.tiles:
+            for tok, r in t["sums"]:
+                t["sums"][(tok, r)] = [totals[r] << FRAC_W]
+        jobs.append(job)
+    for i in range(0, len(jobs), 2):
+        pair = jobs[i:i + 2]
+        bench.status = []
+        bench.commits_sent = 0
+        bench.memory = {}
+        await bench.run_jobs(pair)
+        check_memory(bench, pair)
+        assert all(code == 0 for _, code, _ in bench.status), bench.status
+        for job in pair:
+            check_subnormal_scale_rows(expected_outputs(job), [(total, job.ws_tensor) for total in totals])
 
 
 async def random_jobs(dut, seed_offset, modes, count, full_range=False, **kwargs):
@@ -921,7 +972,7 @@ if BUILD_R:
     async def test_r_directed_row(dut):
         """Sums of more than 24 bits, ties below the integer bit, range ends and tiny scales, per row."""
         bench, rng = await start(dut, 21)
-        job = Job(rng, 1, ROW, 2, 24, 384, 0x60000, 64 * 4, absmax=[0x42FE, 0x3F80])
+        job = Job(rng, 1, ROW, 2, 28, 384, 0x60000, 64 * 4, absmax=[0x42FE, 0x3F80])
         fill_random(job, rng)
         tile = job.tiles[-1]
         top = 1 << 39
@@ -933,7 +984,8 @@ if BUILD_R:
             (-(1 << 24) - 1, 0x3F80), ((1 << 25) + 2, 0xBF80),
             (top - 1, 0x3FFF), (-top, 0x3F80), (-top, 0xBFFF), (top - 1, 0x7F7F),
             (0, 0xBF80), (1, 0x3F80), (-1, 0x3F80), (1, 0x0080),               # zeros and 2^-9
-            (1, 0x0001), ((1 << 33) + 1, 0x0040),                              # subnormal scale
+            (1, 0x0001), ((1 << 33) + 1, 0x0040), (-(1 << 33) - 1, 0x007F),    # subnormal scale
+            ((1 << 33) + 1, 0x8001), (-1, 0x807F), (0, 0x807F),                # of its own sign
             (77 << 9, 0x0080), (-(100 << 9) - 3, 0x0080), (255, 0x0080),       # BF16 subnormals
             (0x5A5A5A5A5A - top, 0x3F81), (0x123456789, 0x40FF), (-0x3FFFFFFFF, 0x3C01),
             ((1 << 34) - 1, 0x3FFF), (-(1 << 34), 0x3F80),
@@ -951,6 +1003,7 @@ if BUILD_R:
         assert ties == [0x4B80, 0x4B81, 0x4700, 0x4701], [hex(v) for v in ties]
         assert y[(1, 10)] == 0x8000, hex(y[(1, 10)])
         assert subnormal_count(y) >= 4, "too few subnormal outputs"
+        check_subnormal_scale_rows(y, cases)
         dut._log.info("directed build R per-row outputs checked: %d", count)
 
     @cocotb.test()
