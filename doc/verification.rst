@@ -79,15 +79,20 @@ Test plan
        ``test_error_write_then_next_job``, ``test_error_last_tile_held``,
        ``test_error_write_holds_next_block``, ``test_error_first_in_order``,
        and in ``test_errors.py`` every descriptor code
-       (``test_error_fields_a`` to ``_c``), SLVERR and DECERR on each
+       (``test_error_fields_a`` to ``_c``) with values just past each limit,
+       values whose set bits lie above a narrower field (BATCH 0x11, N
+       0x8000_0001, K 0x0001_0080), reserved fields with only bit 0, bit 31
+       (at 0x1C) or bit 0, 32 or 63 (at 0x38) set, and strides that are not
+       a multiple of 64 in a batch-1 job, SLVERR and DECERR on each
        access, a weight error with 15 other bursts in flight in the current
        and the next job, non-finite activations and scales, illegal codes and
        stream lengths, an error found early in the next job, several errors
        in one job, and an activation read error while the decoder's input
        buffer and the quantizer's beat buffer are full
-       (``test_error_abort_full_buffers``, and
-       ``test_error_abort_full_buffers_paced`` with the data port paced in the
-       quantize pass). After every abort in these tests RESUME runs a job with
+       (``test_error_abort_full_buffers``, whose two cases both run to their
+       outcome checks, a case whose buffers were not both full being reported
+       after the last, and ``test_error_abort_full_buffers_paced`` with the
+       data port paced in the quantize pass). After every abort in these tests RESUME runs a job with
        B * K = 65,536 (two rows, batch 2, 8 or 4), which completes only if
        the abort freed the whole scratchpad. The descriptor checks of
        ``test_error_fields_a`` to ``_c`` are each followed by such a job too
@@ -96,7 +101,11 @@ Test plan
        ``test_reset_first_cycle_access``, ``test_reset_sixteen_bursts``,
        ``test_reset_error_drain``, ``test_reset_activation_loading``,
        ``test_reset_drain_sweep`` (six resets across the drain after a weight
-       SLVERR, each followed by a register check and a new job)
+       SLVERR, each followed by a register check and a new job). Before each
+       reset that follows an error, ``test_reset_error_drain`` and
+       ``test_reset_drain_sweep`` check that no output burst was issued over
+       the rows from the failing row block on, in the failing job or a later
+       one, and that no byte there changed in memory
    * - Targets
      - ``test_target_port_busy``, ``test_port_engine_idle``,
        ``test_target_array_use``, ``test_target_batch8``,
@@ -1220,8 +1229,8 @@ request shows as the end of the second job's activation reads, about 45
 cycles late, so the first part of the drain window is not swept. The test
 resets at six points, three while the beats are withheld and three while the
 last 160, 32 and 2 beats return. At each reset the second job's reads must
-have stopped for at least 100 cycles, weight beats must be out and no error
-record may have been written. After each reset the registers must read as
+have stopped for at least 100 cycles, weight beats must be out, and no
+error record and no output of either job may have been written. After each reset the registers must read as
 after reset and a new job must be correct.
 
 ``test_quantize_buffer_full`` and ``test_error_abort_full_buffers_paced`` let
