@@ -1012,8 +1012,9 @@ module together, and prints lines and branches per file and per unit of
 ``rtl/``. It fails when:
 
 - lines or branches of build D or build R at 96 lanes are below 90 %,
-- a test or unit model of the run left no data file, or a line of the data
-  cannot be parsed,
+- a test or unit model of the run left no data file, left one older than
+  its results file or its model, or has no results file, or a line of the
+  data cannot be parsed,
 - a cover point is hit in neither build and is not listed as known,
 - a waiver matches no point, or a cover point listed as not hit was hit.
 
@@ -1528,7 +1529,9 @@ that must catch them and the expected outcome. ``dv/mutants/run.py`` applies
 a row to a copy of the tree (``build/mutants/<row>``) and runs the row's test
 in that copy, so the product RTL never changes. A row is killed when its test
 fails through a scoreboard check, a bound assertion or the testbench's cycle
-watchdog. The runner stops the test at its first failure, so only a survivor
+watchdog. An ``AssertionError``, the testbenches' own subclasses of it
+included, or a simulated-time limit is a kill, and any other exception is
+reported as a test error. The runner stops the test at its first failure, so only a survivor
 runs its whole testbench. A build error, a wall-clock time-out and a line
 that cannot be found are not kills.
 

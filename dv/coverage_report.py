@@ -54,6 +54,29 @@ UNIT_MODELS = {
         "wf": [],
     },
 }
+# Results file of each unit model's run, as the unit Makefiles name them
+UNIT_RESULTS = {
+    "act/sim_build": "act/results.xml",
+    "act/sim_build_l24": "act/results_l24.xml",
+    "cor/unit_l96/sim_build": "cor/unit_l96/results.xml",
+    "cor/unit_l24/sim_build": "cor/unit_l24/results.xml",
+    "dec/sim_r0": "dec/results_d.xml",
+    "dec/sim_r1": "dec/results_r.xml",
+    "dec/sim_r0_l24": "dec/results_d_l24.xml",
+    "dec/sim_r1_l24": "dec/results_r_l24.xml",
+    "dq/sim_build_r0_l96": "dq/results_r0_l96.xml",
+    "dq/sim_build_r1_l96": "dq/results_r1_l96.xml",
+    "dq/sim_build_r0_l24": "dq/results_r0_l24.xml",
+    "dq/sim_build_r1_l24": "dq/results_r1_l24.xml",
+    "lut/unit/sim_build": "lut/unit/results.xml",
+    "lut/unit_r1/sim_build": "lut/unit_r1/results.xml",
+    "lut/unit_l24/sim_build": "lut/unit_l24/results.xml",
+    "lut/unit_l24_r1/sim_build": "lut/unit_l24_r1/results.xml",
+    "tbl/unit_l96_r0/sim_build": "tbl/unit_l96_r0/results.xml",
+    "tbl/unit_l96_r1/sim_build": "tbl/unit_l96_r1/results.xml",
+    "tbl/unit_l24_r0/sim_build": "tbl/unit_l24_r0/results.xml",
+    "wf/sim_build": "wf/results.xml",
+}
 GATED = ("D", "R")
 TITLES = {"D": "build D, LANES = 96", "R": "build R, LANES = 96", "L24": "LANES = 24, not gated"}
 
@@ -68,6 +91,25 @@ class ReportError(Exception):
 
 
 # DATA FILES
+# Verilator writes the data file as the simulator exits, after cocotb wrote
+# the results file of the same run. A data file older than that results file
+# or than the model was left by an earlier run, for example one built without
+# counters or from older RTL.
+def usable(dat, results, model, failures):
+    if not dat.is_file():
+        failures.append(f"{dat}: coverage data missing")
+        return False
+    for path in (results, model):
+        if not path.is_file():
+            failures.append(f"{dat}: {path} missing, so the run that wrote the data is unknown")
+            return False
+    for path in (results, model):
+        if dat.stat().st_mtime_ns < path.stat().st_mtime_ns:
+            failures.append(f"{dat}: coverage data older than {path}, so an earlier run wrote it")
+            return False
+    return True
+
+
 def top_data(top_dir, model, failures):
     folder = top_dir / model
     runs = sorted(path for path in folder.glob("results*") if path.is_dir())
@@ -81,10 +123,8 @@ def top_data(top_dir, model, failures):
             failures.append(f"{run}: no test ran")
         for test in tests:
             dat = run / f"{test}.dat"
-            if dat.is_file():
+            if usable(dat, run / f"{test}.xml", folder / "Vtop", failures):
                 data.append(dat)
-            else:
-                failures.append(f"{dat}: coverage data missing")
     return data
 
 
@@ -97,10 +137,10 @@ def unit_data(unit_dir, models, failures):
             continue
         for folder in models[bench]:
             dat = unit_dir / folder / "coverage.dat"
-            if dat.is_file():
+            if folder not in UNIT_RESULTS:
+                failures.append(f"{folder}: no results file is defined for this unit model")
+            elif usable(dat, unit_dir / UNIT_RESULTS[folder], unit_dir / folder / "Vtop", failures):
                 data.append((bench, dat))
-            else:
-                failures.append(f"{dat}: coverage data missing")
     return data
 
 

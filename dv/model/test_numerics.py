@@ -59,7 +59,7 @@ def test_bf16_value_subnormal_is_signed_zero():
     assert nm.bf16_value(0xC040).value == -3
 
 
-def test_quantize_tie_from_review():
+def test_quantize_half_of_absmax_uses_rounded_inverse():
     absmax = Fraction(129, 128)
     token = nm.quantize_token([bf16(absmax), bf16(absmax / 2)])
     exact = absmax / 2 * nm.rne(127 / absmax)
@@ -108,7 +108,7 @@ def test_dequant_single_gradual_underflow():
     assert nm.dequant_single(3, scale, Fraction(1, 1 << 14)) == 0x0002
 
 
-def test_dequant_groups_cancellation_from_review():
+def test_dequant_groups_keeps_small_term_between_cancelling_ones():
     one = nm.bf16_value(0x3F80)
     act = nm.rne(Fraction(3) * nm.INV_127)
     y = nm.dequant_groups([127 << 19, 1, -(127 << 19)], [one, one, one], act)

@@ -1,10 +1,11 @@
 """Applies the planted faults of mutants.tsv to copies and runs their tests.
 
 These faults are deliberate test bugs and never reach the product RTL. A
-mutant is killed only when its test reports a failure, a bound assertion
-stops the simulator, or the testbench's cycle watchdog fires. A build error,
-a wall-clock time-out or a missing line is no kill, and an outcome that
-differs from the row's expected outcome fails the run.
+mutant is killed only when a test fails one of its own checks (a scoreboard
+or monitor assertion, the cycle watchdog or a simulated-time limit) or a
+bound assertion stops the simulator. A build error, a crash of the
+testbench, a wall-clock time-out or a missing line is no kill, and an
+outcome that differs from the row's expected outcome fails the run.
 """
 
 import argparse
@@ -17,17 +18,34 @@ import signal
 import subprocess
 import sys
 import threading
+import xml.etree.ElementTree as ET
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv"))
-from check_results import read_cases  # noqa: E402
+from check_results import failure, status  # noqa: E402
 
 TABLE = Path(__file__).with_name("mutants.tsv")
 COPY = ["rtl", "dv", "Makefile"]
 IGNORE = shutil.ignore_patterns("sim_build*", "__pycache__", "results*.xml", "*.pyc")
 FAILED = re.compile(r"cocotb\.regression\s+\S+ failed")
 EXPECTED = {"killed": "killed", "survives": "survived", "equivalent": "survived"}
+
+# KILL RULES
+# A test kills a row when it fails a check of its own (AssertionError, which
+# the cycle watchdogs of the testbenches raise too, or SimTimeoutError from a
+# simulated-time limit) or when a bound assertion stops Verilator. cocotb
+# then records SimFailure for the running test and every later one. Any other
+# exception is an error of the testbench, not a kill. The exception is known
+# by name only, so the testbenches' own AssertionError classes (the protocol
+# monitors' MonitorError) are collected from their sources.
+ASSERTION_CLASS = re.compile(r"^class (\w+)\(AssertionError\):", re.MULTILINE)
+KILL_TYPES = {"AssertionError", "SimTimeoutError"}
+for source in (ROOT / "dv").rglob("*.py"):
+    KILL_TYPES.update(ASSERTION_CLASS.findall(source.read_text(errors="replace")))
+BOUND_ASSERTION = re.compile(r"%Error: \S+: Assertion failed in ")
+LOG_RECORD = re.compile(r"^\s*\d[\d.]*[a-z]*s\s+(DEBUG|INFO|WARNING|ERROR|CRITICAL)\s")
+EXCEPTION_LINE = re.compile(r"([A-Za-z_][\w.]*)(:|$)")
 
 # Verilator writes its headers just before compiling them and uses a
 # precompiled header, which ccache caches only with these relaxed checks.
@@ -73,22 +91,79 @@ def copy_tree(work):
             shutil.copy(source, work / name)
 
 
-def judge(work, log):
+def exception_type(block):
+    """Name of the last exception in a cocotb failure record, or an empty string.
+
+    The record holds either a traceback, whose frames are indented under its
+    header, or only the exception line, as for SimFailure.
+    """
+    lines = [line.rstrip("\n") for line in block if line.strip()]
+    if not lines:
+        return ""
+    indent = min(len(line) - len(line.lstrip()) for line in lines)
+    kind, in_frames = "", False
+    for line in (line[indent:] for line in lines):
+        if line.startswith("Traceback (most recent call last):"):
+            in_frames = True
+            continue
+        if line.startswith(" ") or not (in_frames or not kind):
+            continue
+        match = EXCEPTION_LINE.match(line)
+        if match:
+            kind = match.group(1).rsplit(".", 1)[-1]
+            in_frames = False
+    return kind
+
+
+def judge_case(kind, message):
+    """Outcome of one failed test case under the kill rules."""
+    if kind in KILL_TYPES:
+        return "killed"
+    if message.startswith("no result"):
+        return "wall-clock time-out" if "wall-clock limit" in message else "no result"
+    if message.startswith("passed, but"):
+        return message.removeprefix("passed, but ")
+    if kind == "SimFailure":
+        return "simulation ended without a bound assertion"
+    return f"test error ({kind or 'no exception type'})"
+
+
+def judge(work, log, finished):
     # Unit makefiles leave results in different places (dv/unit/dec writes one
     # file per build, dv/unit/lut writes under build/), so every results file of
     # the copy is read. Per-test files of the top-level suite are skipped,
-    # because its merged file carries the known-issues list.
-    cases = []
+    # because its merged file carries the known-issues list, and their logs
+    # are read for bound assertions.
+    outcomes, count = [], 0
+    logs = [log]
     for results in sorted(work.rglob("results*.xml")):
         if "results" in results.parent.name:
             continue
-        cases += read_cases(results)
-    if any(state == "failed" for _, state in cases):
+        try:
+            root = ET.parse(results).getroot()
+        except ET.ParseError:
+            outcomes.append(f"unreadable results file {results.relative_to(work)}")
+            continue
+        for case in root.iter("testcase"):
+            count += 1
+            # A listed known issue fails the same way without the planted line
+            if status(case) == "failed":
+                outcomes.append(judge_case(*failure(case)))
+            elif status(case) == "skipped":
+                outcomes.append("test skipped")
+    for test_log in sorted(work.rglob("*.log")):
+        if test_log.parent.name.startswith("results"):
+            logs.append(test_log.read_text(errors="replace"))
+    if "killed" in outcomes or any(BOUND_ASSERTION.search(text) for text in logs):
         return "killed"
-    if "Assertion failed" in log or "Assertion failure" in log:
-        return "killed"
-    if not cases:
+    if outcomes:
+        return outcomes[0]
+    if not count:
         return "build error" if not list(work.rglob("Vtop")) else "no result"
+    # Every recorded test passed, but the make failed: a later build of the
+    # testbench did not build or run, or the results check found a test left out
+    if not finished:
+        return "incomplete run"
     return "survived"
 
 
@@ -117,7 +192,7 @@ def prove(row, work_root, timeout):
         return "line gone", ""
     config = work / f"{row['id']}.eqy"
     config.write_text(setup.read_text().replace("{gold}", str(ROOT)).replace("{gate}", str(work)))
-    log, _ = watch(["eqy", "-f", "-j2", config.name], work, dict(os.environ), timeout, stop_early=False)
+    log, _, _ = watch(["eqy", "-f", "-j2", config.name], work, dict(os.environ), timeout, stop_early=False)
     (work / "eqy.log").write_text(log)
     return ("proved equivalent" if "DONE (PASS, rc=0)" in log else "not proved"), moved
 
@@ -155,19 +230,23 @@ def run(row, work_root, timeout, top_gate, top_build_jobs):
     if gate:
         gate.acquire()
     try:
-        log, stopped = watch(command, work, env, timeout)
+        log, stopped, exit_status = watch(command, work, env, timeout)
     finally:
         if gate:
             gate.release()
     (work / "log.txt").write_text(log)
-    return stopped or judge(work, log), moved
+    # A unit testbench's results check fails a run that leaves tests out, as
+    # a test filter does, so the make status says nothing there.
+    finished = exit_status == 0 or (test_dir != "dv/tb" and bool(test_filter))
+    return stopped or judge(work, log, finished), moved
 
 
 def watch(command, work, env, timeout, stop_early=True):
-    """Runs the test and stops it at the first failure it reports.
+    """Runs the test and stops it at the first failure that kills the row.
 
     A killed row needs one failing test only, so the rest of its testbench is
-    not run. Only a survivor runs every test.
+    not run. A failure that is no kill lets the run go on, and the results
+    files decide the outcome.
     """
     process = subprocess.Popen(command, cwd=work, env=env, stdout=subprocess.PIPE,
                                stderr=subprocess.STDOUT, text=True, start_new_session=True)
@@ -179,17 +258,33 @@ def watch(command, work, env, timeout, stop_early=True):
 
     timer = threading.Timer(timeout, expire)
     timer.start()
-    lines, stopped = [], None
+    lines, stopped, record = [], None, None
     for line in process.stdout:
         lines.append(line)
-        if stop_early and not stopped and (FAILED.search(line) or "Assertion failed" in line):
+        if not stop_early or stopped:
+            continue
+        # A failure record ends at the next log record or at a line of
+        # another program, and only then is its exception known.
+        if record is not None and (LOG_RECORD.match(line) or not line.startswith(" ")):
+            if exception_type(record) in KILL_TYPES:
+                stopped = "killed"
+                stop(process)
+                continue
+            record = None
+        if record is not None:
+            record.append(line)
+        elif FAILED.search(line):
+            record = []
+        if BOUND_ASSERTION.search(line):
             stopped = "killed"
             stop(process)
     process.wait()
     timer.cancel()
+    if not stopped and record is not None and exception_type(record) in KILL_TYPES:
+        stopped = "killed"
     if expired.is_set() and not stopped:
         stopped = "wall-clock time-out"
-    return "".join(lines), stopped
+    return "".join(lines), stopped, process.returncode
 
 
 def stop(process):

@@ -8,6 +8,9 @@ from check_results import KNOWN_ISSUE, status  # noqa: E402
 
 CONDITIONS = ("BUILD_R", "LANES")
 
+# timeout(1) exits with 124 after its TERM, and with 137 when it had to KILL
+WALL_CLOCK = ("124", "137")
+
 
 def load_known_issues(path, config):
     """Expected failure text and reason of the listed tests for this model.
@@ -39,6 +42,24 @@ def load_known_issues(path, config):
     return issues
 
 
+def read_exit_status(path):
+    """The simulator's exit status as text, or None when none was recorded."""
+    try:
+        with open(path) as handle:
+            text = handle.read().strip()
+    except OSError:
+        return None
+    return text if text.isdigit() else None
+
+
+def describe(exit_status):
+    if exit_status is None:
+        return "no simulator exit status recorded"
+    if exit_status in WALL_CLOCK:
+        return f"simulator exit status {exit_status}, wall-clock limit"
+    return f"simulator exit status {exit_status}"
+
+
 def main():
     parser = argparse.ArgumentParser(description="Merge per-test results and apply the known-issues list.")
     parser.add_argument("--known", required=True)
@@ -67,15 +88,10 @@ def main():
     for name in tests:
         case = cases.get(name)
         out = ET.SubElement(suite, "testcase", name=name, classname="prs_top")
+        exit_status = read_exit_status(os.path.join(args.dir, f"{name}.rc"))
         state = "failed"
         if case is None:
-            message = "no result, the simulation stopped before recording this test"
-            code = os.path.join(args.dir, f"{name}.rc")
-            if os.path.isfile(code):
-                with open(code) as handle:
-                    exit_status = handle.read().strip()
-                message += f" (simulator exit status {exit_status}"
-                message += ", wall-clock limit)" if exit_status in ("124", "137") else ")"
+            message = f"no result, the simulation stopped before recording this test, {describe(exit_status)}"
             detail = ET.Element("failure", message=message)
         else:
             state = status(case)
@@ -83,23 +99,39 @@ def main():
             if state == "skipped":
                 detail = ET.Element("failure", message="skipped by the testbench")
                 state = "failed"
+
+        # A run that records its result still fails when the simulator then
+        # exits badly (teardown, coverage write). A bound assertion also ends
+        # with status 1 after cocotb recorded the test as failed.
+        if case is not None and exit_status != "0":
+            if detail is None:
+                detail = ET.Element("failure", message=f"passed, but {describe(exit_status)}")
+            else:
+                detail.set("message", f"{detail.get('message', '')} ({describe(exit_status)})")
+            state = "failed"
         if detail is not None:
             out.append(detail)
 
         # A listed test counts as known only when it fails the listed way
         expected = issues[name][0] if name in issues else None
         message = detail.get("message", "") if detail is not None else ""
-        if expected is not None and state == "failed" and expected in message:
+        if expected is not None and state == "failed" and exit_status == "0" and expected in message:
             ET.SubElement(out, "properties").append(
                 ET.Element("property", name=KNOWN_ISSUE, value=issues[name][1]))
             state, label = "known", "KNOWN ISSUE"
             known.append(name)
+        elif expected is not None and state == "failed" and exit_status != "0":
+            label = f"FAIL (listed as a known issue, but {describe(exit_status)})"
         elif expected is not None and state == "failed":
             label = f'FAIL (listed as a known issue, but the failure lacks "{expected}")'
         elif expected is not None:
             label = "PASS (listed as a known issue, take it off the list)"
+        elif state == "passed":
+            label = "PASS"
+        elif case is None or status(case) != "failed":
+            label = f"FAIL ({message})"
         else:
-            label = "PASS" if state == "passed" else "FAIL"
+            label = "FAIL" if exit_status == "0" else f"FAIL ({describe(exit_status)})"
         counts[state] += 1
         print(f"{name:44s} {label}")
 

@@ -11,7 +11,9 @@ SIM ?= verilator
 TOPLEVEL_LANG = verilog
 COCOTB_TOPLEVEL = prs_dec
 COCOTB_TEST_MODULES = test_dec
-SIM_BUILD = $(REPO)/build/dec/sim_r$(BUILD_R)$(LANE_TAG)
+BUILD_DIR ?= $(REPO)/build/dec
+SIM_BUILD = $(BUILD_DIR)/sim_r$(BUILD_R)$(LANE_TAG)
+COCOTB_RESULTS_FILE = $(BUILD_DIR)/results_$(if $(filter 1,$(BUILD_R)),r,d)$(LANE_TAG).xml
 
 FILE_LISTS = rtl/common/files.f rtl/dec/files.f dv/checkers/dec.f
 VERILOG_INCLUDE_DIRS = $(SOURCES)/rtl/include
@@ -32,9 +34,7 @@ export SEED
 # The bench draws its drive points from cocotb's seed, which SEED sets
 export COCOTB_RANDOM_SEED := $(SEED)
 
-# Both builds run by default. Build D leaves its results in the build folder,
-# and build R writes results.xml here, or with LANES below 96 in the build
-# folder too.
+# Both builds run by default, each with its own model and results file
 .DEFAULT_GOAL := regress
 
 # VPI sees the ports of the top and only the internal signals the tests use.
@@ -53,6 +53,17 @@ CUSTOM_COMPILE_DEPS += $(VPI_CONFIG)
 
 include $(shell cocotb-config --makefiles)/Makefile.sim
 
+# RESULTS CHECK
+# cocotb's check passes a run that recorded no test, so this one also fails
+# on a test of the module that has no result or was skipped. The results file
+# depends on cocotb's removal of the old one, so it is never up to date and is
+# removed before the run. Under -j that removal otherwise ran beside make's
+# look at the file, and the make passed without a run.
+define check_results
+    @$(PYTHON_BIN) $(REPO)/dv/check_results.py $(COCOTB_RESULTS_FILE) --modules $(COCOTB_TEST_MODULES)
+endef
+$(COCOTB_RESULTS_FILE): _rm_results
+
 # The file is replaced only when the list changed, so the model is rebuilt
 # then and not after other edits of this file.
 .PHONY: vpi-config
@@ -68,5 +79,5 @@ $(SIM_BUILD)/Vtop.mk: COMPILE_ARGS := $(filter-out --public-flat-rw,$(COMPILE_AR
 
 .PHONY: regress
 regress:
-	$(MAKE) sim BUILD_R=0 COCOTB_RESULTS_FILE=$(REPO)/build/dec/results_d$(LANE_TAG).xml
-	$(MAKE) sim BUILD_R=1 COCOTB_RESULTS_FILE=$(if $(LANE_TAG),$(REPO)/build/dec/results_r$(LANE_TAG).xml,$(CURDIR)/results.xml)
+	$(MAKE) sim BUILD_R=0
+	$(MAKE) sim BUILD_R=1

@@ -15,7 +15,11 @@ PYTHON ?= python3
 
 # RTL_ROOT points at a copy of the tree to run a planted fault against this bench.
 RTL_ROOT ?= $(SOURCES)
-SIM_BUILD ?= $(REPO)/build/dq/sim_build_r$(BUILD_R)_l$(LANES)
+# The folders are set here and not taken from the environment, because the
+# cocotb makefiles export SIM_BUILD and the results file to the inner makes.
+BUILD_DIR ?= $(REPO)/build/dq
+SIM_BUILD = $(BUILD_DIR)/sim_build_r$(BUILD_R)_l$(LANES)
+COCOTB_RESULTS_FILE = $(BUILD_DIR)/results_r$(BUILD_R)_l$(LANES).xml
 VERILOG_SOURCES := $(addprefix $(RTL_ROOT)/,$(shell cat $(REPO)/rtl/common/files.f)) \
                    $(addprefix $(RTL_ROOT)/,$(shell cat $(REPO)/rtl/dq/files.f)) \
                    $(addprefix $(SOURCES)/,$(shell cat $(REPO)/dv/checkers/common.f)) \
@@ -57,6 +61,17 @@ CUSTOM_COMPILE_DEPS += $(VPI_CONFIG)
 
 include $(shell cocotb-config --makefiles)/Makefile.sim
 
+# RESULTS CHECK
+# cocotb's check passes a run that recorded no test, so this one also fails
+# on a test of the module that has no result or was skipped. The results file
+# depends on cocotb's removal of the old one, so it is never up to date and is
+# removed before the run. Under -j that removal otherwise ran beside make's
+# look at the file, and the make passed without a run.
+define check_results
+    @$(PYTHON_BIN) $(REPO)/dv/check_results.py $(COCOTB_RESULTS_FILE) --modules $(COCOTB_TEST_MODULES)
+endef
+$(COCOTB_RESULTS_FILE): _rm_results
+
 # The file is replaced only when the list changed, so the model is rebuilt
 # then and not after other edits of this file.
 .PHONY: vpi-config
@@ -74,10 +89,6 @@ $(SIM_BUILD)/Vtop.mk: COMPILE_ARGS := $(filter-out --public-flat-rw,$(COMPILE_AR
 model:
 	$(PYTHON) -m pytest -q -p no:cacheprovider test_dq_model.py
 
-# The build folder is named here, because the cocotb makefiles export
-# SIM_BUILD, so the inner make would otherwise inherit the outer build's.
 regress: model
-	$(MAKE) sim BUILD_R=0 SIM_BUILD=$(REPO)/build/dq/sim_build_r0_l$(LANES) \
-	  COCOTB_RESULTS_FILE=$(REPO)/build/dq/results_r0_l$(LANES).xml
-	$(MAKE) sim BUILD_R=1 SIM_BUILD=$(REPO)/build/dq/sim_build_r1_l$(LANES) \
-	  COCOTB_RESULTS_FILE=$(REPO)/build/dq/results_r1_l$(LANES).xml
+	$(MAKE) sim BUILD_R=0
+	$(MAKE) sim BUILD_R=1

@@ -53,6 +53,17 @@ CUSTOM_COMPILE_DEPS += $(VPI_CONFIG)
 
 include $(shell cocotb-config --makefiles)/Makefile.sim
 
+# RESULTS CHECK
+# cocotb's check passes a run that recorded no test, so this one also fails
+# on a test of the module that has no result or was skipped. The results file
+# depends on cocotb's removal of the old one, so it is never up to date and is
+# removed before the run. Under -j that removal otherwise ran beside make's
+# look at the file, and the make passed without a run.
+define check_results
+    @$(PYTHON_BIN) $(REPO)/dv/check_results.py $(COCOTB_RESULTS_FILE) --modules $(COCOTB_TEST_MODULES)
+endef
+$(COCOTB_RESULTS_FILE): _rm_results
+
 # The file is replaced only when the list changed, so the model is rebuilt
 # then and not after other edits of this file.
 .PHONY: vpi-config

@@ -10,15 +10,11 @@ PYTHON ?= python3
 
 ifeq ($(LANES),)
 
-# A results file left by an earlier run is removed first, because under -j
-# cocotb's own removal can race the check that the file is up to date.
-results = $(REPO)/build/tbl/unit_l$(1)_r$(2)/results.xml
-
 .PHONY: all sim model
 all sim: model
-	rm -f $(call results,96,0) && $(MAKE) LANES=96 BUILD_R=0
-	rm -f $(call results,24,0) && $(MAKE) LANES=24 BUILD_R=0
-	rm -f $(call results,96,1) && $(MAKE) LANES=96 BUILD_R=1
+	$(MAKE) LANES=96 BUILD_R=0
+	$(MAKE) LANES=24 BUILD_R=0
+	$(MAKE) LANES=96 BUILD_R=1
 
 model:
 	$(PYTHON) -m pytest -q -p no:cacheprovider test_tbl_model.py
@@ -70,6 +66,17 @@ VPI_CONFIG := $(SIM_BUILD)/vpi.vlt
 CUSTOM_COMPILE_DEPS += $(VPI_CONFIG)
 
 include $(shell cocotb-config --makefiles)/Makefile.sim
+
+# RESULTS CHECK
+# cocotb's check passes a run that recorded no test, so this one also fails
+# on a test of the module that has no result or was skipped. The results file
+# depends on cocotb's removal of the old one, so it is never up to date and is
+# removed before the run. Under -j that removal otherwise ran beside make's
+# look at the file, and the make passed without a run.
+define check_results
+    @$(PYTHON_BIN) $(REPO)/dv/check_results.py $(COCOTB_RESULTS_FILE) --modules $(COCOTB_TEST_MODULES)
+endef
+$(COCOTB_RESULTS_FILE): _rm_results
 
 # The file is replaced only when the list changed, so the model is rebuilt
 # then and not after other edits of this file.

@@ -7,7 +7,9 @@ SOURCES         := ../../..
 TOPLEVEL        := prs_wf
 COCOTB_TEST_MODULES := test_wf
 SEED            ?= 1
-SIM_BUILD       ?= $(REPO)/build/wf/sim_build
+BUILD_DIR       ?= $(REPO)/build/wf
+SIM_BUILD       := $(BUILD_DIR)/sim_build
+COCOTB_RESULTS_FILE := $(BUILD_DIR)/results.xml
 
 VERILOG_SOURCES := $(addprefix $(SOURCES)/,$(shell cat $(REPO)/rtl/common/files.f)) \
                    $(addprefix $(SOURCES)/,$(shell cat $(REPO)/rtl/wf/files.f)) \
@@ -45,6 +47,17 @@ VPI_CONFIG := $(SIM_BUILD)/vpi.vlt
 CUSTOM_COMPILE_DEPS += $(VPI_CONFIG)
 
 include $(shell cocotb-config --makefiles)/Makefile.sim
+
+# RESULTS CHECK
+# cocotb's check passes a run that recorded no test, so this one also fails
+# on a test of the module that has no result or was skipped. The results file
+# depends on cocotb's removal of the old one, so it is never up to date and is
+# removed before the run. Under -j that removal otherwise ran beside make's
+# look at the file, and the make passed without a run.
+define check_results
+    @$(PYTHON_BIN) $(REPO)/dv/check_results.py $(COCOTB_RESULTS_FILE) --modules $(COCOTB_TEST_MODULES)
+endef
+$(COCOTB_RESULTS_FILE): _rm_results
 
 # The file is replaced only when the list changed, so the model is rebuilt
 # then and not after other edits of this file.

@@ -115,6 +115,10 @@ and the step fails when an outcome differs from the table
 (`doc/verification.rst`, planted test bugs). Compiler output is cached with
 ccache across the builds of one run.
 
+A unit testbench run fails when a test of its module has no result or was
+skipped, and `BUILD_DIR` names its build folder. A top-level test fails when
+its simulator exits with a non-zero status, even after recording a pass.
+
 `make -C dv/tb` runs the top-level suite on its own. It collects the tests of
 every `dv/tb/test_*.py` module, and the `test_build_r*` modules only for
 `BUILD_R=1`. It takes `TESTS`, `COCOTB_TEST_MODULES`, `SIM_BUILD`,
