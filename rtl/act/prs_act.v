@@ -291,18 +291,16 @@ module prs_act (
       // One more stage ahead of the FIFO keeps the token's sum ahead of its
       // count, as the q buffer does with 96 lanes.
       reg prs_act_q_valid_s11;
-      reg [Q_GROUP_W-1:0] prs_act_q_s11;
-      wire gclk_s11;
+      wire [Q_GROUP_W-1:0] prs_act_q_s11;
 
-      prs_clk_gate u_gate_s11 (
+      prs_gated_reg #(
+          .WIDTH(Q_GROUP_W)
+      ) u_q_s11 (
           .clk (clk),
-          .en  (prs_act_q_valid_s10),
-          .gclk(gclk_s11)
+          .load(prs_act_q_valid_s10),
+          .d   (prs_act_q_s10),
+          .q   (prs_act_q_s11)
       );
-
-      always @(posedge gclk_s11) begin
-        prs_act_q_s11 <= prs_act_q_s10;
-      end
 
       assign prs_act_q_push = prs_act_q_valid_s11;
 

@@ -53,7 +53,7 @@ module prs_act_quant (
   input wire prs_act_tlast_s3;
   input wire [SLOT_TOKENS*VALUE_W-1:0] prs_act_absmax;
   output reg prs_act_q_valid_s10;
-  output reg [VALUES*Q_W-1:0] prs_act_q_s10;
+  output wire [VALUES*Q_W-1:0] prs_act_q_s10;
   output wire [SLOT_TOKENS*TSUM_W-1:0] prs_act_tsum;
   output reg [SLOT_TOKENS-1:0] prs_act_tsum_done;
   input wire prs_act_accept;
@@ -63,10 +63,9 @@ module prs_act_quant (
   integer lane;
 
   // PIPELINE CONTROL
-  // Valid moves through every stage. Each stage's registers sit on their own
-  // gated clock that runs only for a valid group, so they need no enable mux.
+  // Valid moves through every stage. Each stage's registers are one gated
+  // register that loads only for a valid group, so they need no enable mux.
   reg [9:4] valid;
-  wire [10:4] gclk;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -78,62 +77,58 @@ module prs_act_quant (
     end
   end
 
-  prs_clk_gate u_gate_s4 (
-      .clk (clk),
-      .en  (prs_act_quant_valid_s3),
-      .gclk(gclk[4])
-  );
-
-  genvar stage;
-  generate
-    for (stage = 5; stage <= 10; stage = stage + 1) begin : g_gate
-      prs_clk_gate u_gate (
-          .clk (clk),
-          .en  (valid[stage-1]),
-          .gclk(gclk[stage])
-      );
-    end
-  endgenerate
-
   // STAGE 4: GROUP
-  reg [VALUES*VALUE_W-1:0] prs_act_data_s4;
-  reg [VALUES-1:0] prs_act_mask_s4;
-  reg [META_W-1:0] prs_act_meta_s4;  // first, tlast, slot, token
+  wire [VALUES*VALUE_W-1:0] prs_act_data_s4;
+  wire [VALUES-1:0] prs_act_mask_s4;
+  wire [META_W-1:0] prs_act_meta_s4;  // first, tlast, slot, token
 
-  always @(posedge gclk[4]) begin
-    prs_act_data_s4 <= prs_act_data_s3;
-    prs_act_mask_s4 <= prs_act_mask_s3;
-    prs_act_meta_s4 <= {prs_act_first_s3, prs_act_tlast_s3, prs_act_slot_s3, prs_act_token_s3};
-  end
+  prs_gated_reg #(
+      .WIDTH(VALUES * VALUE_W + VALUES + META_W)
+  ) u_stage_s4 (
+      .clk(clk),
+      .load(prs_act_quant_valid_s3),
+      .d({
+        prs_act_data_s3,
+        prs_act_mask_s3,
+        prs_act_first_s3,
+        prs_act_tlast_s3,
+        prs_act_slot_s3,
+        prs_act_token_s3
+      }),
+      .q({prs_act_data_s4, prs_act_mask_s4, prs_act_meta_s4})
+  );
 
   // STAGE 5: TOKEN ABSMAX
   // The first-pass store of this token lands at the end of the cycle before a
   // second-pass beat can reach stage 4, so no bypass is needed.
-  reg [VALUES*VALUE_W-1:0] prs_act_data_s5;
-  reg [VALUES-1:0] prs_act_mask_s5;
-  reg [META_W-1:0] prs_act_meta_s5;
-  reg [7:0] prs_act_amax_exp_s5;
-  reg [6:0] prs_act_amax_mant_s5;
+  wire [VALUES*VALUE_W-1:0] prs_act_data_s5;
+  wire [VALUES-1:0] prs_act_mask_s5;
+  wire [META_W-1:0] prs_act_meta_s5;
+  wire [7:0] prs_act_amax_exp_s5;
+  wire [6:0] prs_act_amax_mant_s5;
 
   wire [VALUE_W-2:0] amax_s4 = prs_act_absmax[prs_act_meta_s4[TOKEN_W:0]*VALUE_W+:VALUE_W-1];
 
-  always @(posedge gclk[5]) begin
-    prs_act_data_s5      <= prs_act_data_s4;
-    prs_act_mask_s5      <= prs_act_mask_s4;
-    prs_act_meta_s5      <= prs_act_meta_s4;
-    prs_act_amax_exp_s5  <= amax_s4[14:7];
-    prs_act_amax_mant_s5 <= amax_s4[6:0];
-  end
+  prs_gated_reg #(
+      .WIDTH(VALUES * VALUE_W + VALUES + META_W + VALUE_W - 1)
+  ) u_stage_s5 (
+      .clk(clk),
+      .load(valid[4]),
+      .d({prs_act_data_s4, prs_act_mask_s4, prs_act_meta_s4, amax_s4}),
+      .q({
+        prs_act_data_s5, prs_act_mask_s5, prs_act_meta_s5, prs_act_amax_exp_s5, prs_act_amax_mant_s5
+      })
+  );
 
   // STAGE 6: INV AND SHIFTS
   // With x = Mx 2^(ex-134) and inv = S 2^(110-ea-f), the product is
   // Mx S 2^-(24+d) with d = ea - ex + f, where f marks mantissa 127.
-  reg [SIG_W-1:0] prs_act_inv_s6;
-  reg [VALUES*8-1:0] prs_act_sig_s6;
-  reg [VALUES*SHIFT_W-1:0] prs_act_shift_s6;
-  reg [VALUES-1:0] prs_act_sat_s6;
-  reg [VALUES-1:0] prs_act_sign_s6;
-  reg [META_W-1:0] prs_act_meta_s6;
+  wire [SIG_W-1:0] prs_act_inv_s6;
+  wire [VALUES*8-1:0] prs_act_sig_s6;
+  wire [VALUES*SHIFT_W-1:0] prs_act_shift_s6;
+  wire [VALUES-1:0] prs_act_sat_s6;
+  wire [VALUES-1:0] prs_act_sign_s6;
+  wire [META_W-1:0] prs_act_meta_s6;
 
   wire [SIG_W-1:0] inv_sig_s5;
   wire binade_s5 = (prs_act_amax_mant_s5 == 7'h7f);
@@ -171,63 +166,98 @@ module prs_act_quant (
     end
   end
 
-  always @(posedge gclk[6]) begin
-    prs_act_inv_s6   <= inv_sig_s5;
-    prs_act_sig_s6   <= sig_s5;
-    prs_act_shift_s6 <= shift_s5;
-    prs_act_sat_s6   <= sat_s5;
-    prs_act_sign_s6  <= sign_s5;
-    prs_act_meta_s6  <= prs_act_meta_s5;
-  end
+  prs_gated_reg #(
+      .WIDTH(SIG_W + VALUES * (8 + SHIFT_W + 2) + META_W)
+  ) u_stage_s6 (
+      .clk(clk),
+      .load(valid[5]),
+      .d({inv_sig_s5, sig_s5, shift_s5, sat_s5, sign_s5, prs_act_meta_s5}),
+      .q({
+        prs_act_inv_s6,
+        prs_act_sig_s6,
+        prs_act_shift_s6,
+        prs_act_sat_s6,
+        prs_act_sign_s6,
+        prs_act_meta_s6
+      })
+  );
 
   // STAGE 7: PARTIAL PRODUCTS
-  reg [VALUES*PART_W-1:0] prs_act_part_low_s7;
-  reg [VALUES*PART_W-1:0] prs_act_part_high_s7;
-  reg [VALUES*SHIFT_W-1:0] prs_act_shift_s7;
-  reg [VALUES-1:0] prs_act_sat_s7;
-  reg [VALUES-1:0] prs_act_sign_s7;
-  reg [META_W-1:0] prs_act_meta_s7;
+  wire [VALUES*PART_W-1:0] prs_act_part_low_s7;
+  wire [VALUES*PART_W-1:0] prs_act_part_high_s7;
+  wire [VALUES*SHIFT_W-1:0] prs_act_shift_s7;
+  wire [VALUES-1:0] prs_act_sat_s7;
+  wire [VALUES-1:0] prs_act_sign_s7;
+  wire [META_W-1:0] prs_act_meta_s7;
 
-  always @(posedge gclk[7]) begin
+  reg [VALUES*PART_W-1:0] part_low_s6;
+  reg [VALUES*PART_W-1:0] part_high_s6;
+
+  always @(*) begin
     for (lane = 0; lane < VALUES; lane = lane + 1) begin
-      prs_act_part_low_s7[lane*PART_W+:PART_W] <=
+      part_low_s6[lane*PART_W+:PART_W] =
           {{SIG_W{1'b0}}, prs_act_sig_s6[lane*8+:4]} * {4'd0, prs_act_inv_s6};
-      prs_act_part_high_s7[lane*PART_W+:PART_W] <=
+      part_high_s6[lane*PART_W+:PART_W] =
           {{SIG_W{1'b0}}, prs_act_sig_s6[lane*8+4+:4]} * {4'd0, prs_act_inv_s6};
     end
-    prs_act_shift_s7 <= prs_act_shift_s6;
-    prs_act_sat_s7   <= prs_act_sat_s6;
-    prs_act_sign_s7  <= prs_act_sign_s6;
-    prs_act_meta_s7  <= prs_act_meta_s6;
   end
+
+  prs_gated_reg #(
+      .WIDTH(VALUES * (2 * PART_W + SHIFT_W + 2) + META_W)
+  ) u_stage_s7 (
+      .clk(clk),
+      .load(valid[6]),
+      .d({
+        part_low_s6,
+        part_high_s6,
+        prs_act_shift_s6,
+        prs_act_sat_s6,
+        prs_act_sign_s6,
+        prs_act_meta_s6
+      }),
+      .q({
+        prs_act_part_low_s7,
+        prs_act_part_high_s7,
+        prs_act_shift_s7,
+        prs_act_sat_s7,
+        prs_act_sign_s7,
+        prs_act_meta_s7
+      })
+  );
 
   // STAGE 8: PRODUCT
-  reg [VALUES*PROD_W-1:0] prs_act_prod_s8;
-  reg [VALUES*SHIFT_W-1:0] prs_act_shift_s8;
-  reg [VALUES-1:0] prs_act_sat_s8;
-  reg [VALUES-1:0] prs_act_sign_s8;
-  reg [META_W-1:0] prs_act_meta_s8;
+  wire [VALUES*PROD_W-1:0] prs_act_prod_s8;
+  wire [VALUES*SHIFT_W-1:0] prs_act_shift_s8;
+  wire [VALUES-1:0] prs_act_sat_s8;
+  wire [VALUES-1:0] prs_act_sign_s8;
+  wire [META_W-1:0] prs_act_meta_s8;
 
-  always @(posedge gclk[8]) begin
+  reg [VALUES*PROD_W-1:0] prod_s7;
+
+  always @(*) begin
     for (lane = 0; lane < VALUES; lane = lane + 1) begin
-      prs_act_prod_s8[lane*PROD_W+:PROD_W] <=
-          {4'd0, prs_act_part_low_s7[lane*PART_W+:PART_W]} +
+      prod_s7[lane*PROD_W+:PROD_W] = {4'd0, prs_act_part_low_s7[lane*PART_W+:PART_W]} +
           {prs_act_part_high_s7[lane*PART_W+:PART_W], 4'd0};
     end
-    prs_act_shift_s8 <= prs_act_shift_s7;
-    prs_act_sat_s8   <= prs_act_sat_s7;
-    prs_act_sign_s8  <= prs_act_sign_s7;
-    prs_act_meta_s8  <= prs_act_meta_s7;
   end
+
+  prs_gated_reg #(
+      .WIDTH(VALUES * (PROD_W + SHIFT_W + 2) + META_W)
+  ) u_stage_s8 (
+      .clk (clk),
+      .load(valid[7]),
+      .d   ({prod_s7, prs_act_shift_s7, prs_act_sat_s7, prs_act_sign_s7, prs_act_meta_s7}),
+      .q   ({prs_act_prod_s8, prs_act_shift_s8, prs_act_sat_s8, prs_act_sign_s8, prs_act_meta_s8})
+  );
 
   // STAGE 9: ROUND HALF EVEN
   // The integer part sits above bit 24 + shift. A shift of nine leaves
   // nothing at or above one half, so two guard zeros are placed on top.
-  reg [VALUES*Q_W-1:0] prs_act_int_s9;
-  reg [VALUES-1:0] prs_act_up_s9;
-  reg [VALUES-1:0] prs_act_sat_s9;
-  reg [VALUES-1:0] prs_act_sign_s9;
-  reg [META_W-1:0] prs_act_meta_s9;
+  wire [VALUES*Q_W-1:0] prs_act_int_s9;
+  wire [VALUES-1:0] prs_act_up_s9;
+  wire [VALUES-1:0] prs_act_sat_s9;
+  wire [VALUES-1:0] prs_act_sign_s9;
+  wire [META_W-1:0] prs_act_meta_s9;
 
   reg [PROD_W+1:0] shifted_s8;
   reg [PROD_W+1:0] below_half_s8;
@@ -247,19 +277,20 @@ module prs_act_quant (
     end
   end
 
-  always @(posedge gclk[9]) begin
-    prs_act_int_s9  <= int_s8;
-    prs_act_up_s9   <= up_s8;
-    prs_act_sat_s9  <= prs_act_sat_s8;
-    prs_act_sign_s9 <= prs_act_sign_s8;
-    prs_act_meta_s9 <= prs_act_meta_s8;
-  end
+  prs_gated_reg #(
+      .WIDTH(VALUES * (Q_W + 3) + META_W)
+  ) u_stage_s9 (
+      .clk (clk),
+      .load(valid[8]),
+      .d   ({int_s8, up_s8, prs_act_sat_s8, prs_act_sign_s8, prs_act_meta_s8}),
+      .q   ({prs_act_int_s9, prs_act_up_s9, prs_act_sat_s9, prs_act_sign_s9, prs_act_meta_s9})
+  );
 
   // STAGE 10: CLAMP AND SIGN
   reg [Q_W:0] magnitude_s9;
   reg [Q_W-1:0] clamped_s9;
   reg [VALUES*Q_W-1:0] q_s9;
-  reg [META_W-1:0] prs_act_meta_s10;
+  wire [META_W-1:0] prs_act_meta_s10;
 
   always @(*) begin
     for (lane = 0; lane < VALUES; lane = lane + 1) begin
@@ -283,10 +314,14 @@ module prs_act_quant (
     end
   end
 
-  always @(posedge gclk[10]) begin
-    prs_act_q_s10    <= q_s9;
-    prs_act_meta_s10 <= prs_act_meta_s9;
-  end
+  prs_gated_reg #(
+      .WIDTH(VALUES * Q_W + META_W)
+  ) u_stage_s10 (
+      .clk (clk),
+      .load(valid[9]),
+      .d   ({q_s9, prs_act_meta_s9}),
+      .q   ({prs_act_q_s10, prs_act_meta_s10})
+  );
 
   // TOKEN SUM
   // Sums of four q, then of up to four such sums, then the last add and the
@@ -294,18 +329,16 @@ module prs_act_quant (
   // q group, ahead of the three-cycle minimum through the buffers behind, so
   // a token's sum is ready when its count rises.
   reg [1:0] sum_valid;
-  reg [FOURS*FOUR_W-1:0] prs_act_four_s11;
-  reg [SIXTEENS*SIXTEEN_W-1:0] prs_act_sixteen_s12;
-  reg [META_W-1:0] prs_act_meta_s11;
-  reg [META_W-1:0] prs_act_meta_s12;
+  wire [FOURS*FOUR_W-1:0] prs_act_four_s11;
+  wire [SIXTEENS*SIXTEEN_W-1:0] prs_act_sixteen_s12;
+  wire [META_W-1:0] prs_act_meta_s11;
+  wire [META_W-1:0] prs_act_meta_s12;
   reg [TSUM_W-1:0] token_sum;
   reg [FOURS*FOUR_W-1:0] four_s10;
   reg [SIXTEENS*SIXTEEN_W-1:0] sixteen_s11;
   reg [SIXTEEN_W:0] beat_sum_s12;
   reg [FOUR_W*4-1:0] wide_q;
   reg [SIXTEEN_W*4-1:0] wide_four;
-  wire gclk_s11;
-  wire gclk_s12;
   integer part;
   integer item;
 
@@ -359,27 +392,23 @@ module prs_act_quant (
     end
   end
 
-  prs_clk_gate u_gate_s11 (
+  prs_gated_reg #(
+      .WIDTH(FOURS * FOUR_W + META_W)
+  ) u_sum_s11 (
       .clk (clk),
-      .en  (prs_act_q_valid_s10),
-      .gclk(gclk_s11)
+      .load(prs_act_q_valid_s10),
+      .d   ({four_s10, prs_act_meta_s10}),
+      .q   ({prs_act_four_s11, prs_act_meta_s11})
   );
 
-  prs_clk_gate u_gate_s12 (
+  prs_gated_reg #(
+      .WIDTH(SIXTEENS * SIXTEEN_W + META_W)
+  ) u_sum_s12 (
       .clk (clk),
-      .en  (sum_valid[0]),
-      .gclk(gclk_s12)
+      .load(sum_valid[0]),
+      .d   ({sixteen_s11, prs_act_meta_s11}),
+      .q   ({prs_act_sixteen_s12, prs_act_meta_s12})
   );
-
-  always @(posedge gclk_s11) begin
-    prs_act_four_s11 <= four_s10;
-    prs_act_meta_s11 <= prs_act_meta_s10;
-  end
-
-  always @(posedge gclk_s12) begin
-    prs_act_sixteen_s12 <= sixteen_s11;
-    prs_act_meta_s12    <= prs_act_meta_s11;
-  end
 
   always @(posedge clk) begin
     if (sum_valid[1]) begin
@@ -388,31 +417,24 @@ module prs_act_quant (
   end
 
   // PER-TOKEN SUMS
-  // Each token's sum is written on its own gated clock, as one whole entry.
+  // Each token's sum is written whole on its own gated register. An entry has
+  // no reset, because it is written before its token's count rises and
+  // nothing reads it earlier.
   wire tsum_write = sum_valid[1] && tlast_s12;
 
   genvar entry;
   generate
     for (entry = 0; entry < SLOT_TOKENS; entry = entry + 1) begin : g_tsum
       localparam [TOKEN_W:0] INDEX = entry;
-      wire gclk_tsum;
-      reg [TSUM_W-1:0] sum;
 
-      prs_clk_gate u_gate (
+      prs_gated_reg #(
+          .WIDTH(TSUM_W)
+      ) u_sum (
           .clk (clk),
-          .en  (tsum_write && (index_s12 == INDEX)),
-          .gclk(gclk_tsum)
+          .load(tsum_write && (index_s12 == INDEX)),
+          .d   (token_sum_s12),
+          .q   (prs_act_tsum[entry*TSUM_W+:TSUM_W])
       );
-
-      always @(posedge gclk_tsum or negedge rst_n) begin
-        if (!rst_n) begin
-          sum <= {TSUM_W{1'b0}};
-        end else begin
-          sum <= token_sum_s12;
-        end
-      end
-
-      assign prs_act_tsum[entry*TSUM_W+:TSUM_W] = sum;
     end
   endgenerate
 
