@@ -1,4 +1,4 @@
-// Bound checker: every lane of a table bank is rewritten before the bank is handed over.
+// Bound checker: every lane of a table is rewritten before the table is handed over.
 module prs_lut_fresh_chk #(
     parameter integer LANES = 96
 ) (
@@ -6,7 +6,6 @@ module prs_lut_fresh_chk #(
     input wire       rst_n,
     input wire       prs_seq_flush,
     input wire       prs_tbl_tw_valid,
-    input wire       prs_tbl_tw_bank,
     input wire [6:0] prs_tbl_tw_lane,
     input wire       prs_tbl_tw_rep,
     input wire       prs_tbl_tdone
@@ -16,9 +15,10 @@ module prs_lut_fresh_chk #(
 
   // LANES WRITTEN SINCE THE LAST HANDOVER
   // A stale lane would let a pass look up another slice's or token's table,
-  // as in a packed tail whose upper thirds still held an older slice.
-  reg  [LANES-1:0] written[0:1];
-  reg              last_bank;  // bank of the latest table write
+  // as in a packed tail whose upper thirds still held an older slice. The
+  // writes of one table all come before its tdone, so one set serves both
+  // copies of the array.
+  reg  [LANES-1:0] written;
   wire [LANES-1:0] write_bits;
 
   genvar lane;
@@ -29,34 +29,22 @@ module prs_lut_fresh_chk #(
     end
   endgenerate
 
-  wire             done_bank = prs_tbl_tw_valid ? prs_tbl_tw_bank : last_bank;
-  wire [LANES-1:0] bank_now = written[prs_tbl_tw_bank] | write_bits;
-  wire [LANES-1:0] done_now = written[done_bank] | (prs_tbl_tw_valid ? write_bits : {LANES{1'b0}});
+  wire [LANES-1:0] written_now = written | write_bits;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      written[0] <= {LANES{1'b0}};
-      written[1] <= {LANES{1'b0}};
-      last_bank  <= 1'b0;
-    end else if (prs_seq_flush) begin
-      written[0] <= {LANES{1'b0}};
-      written[1] <= {LANES{1'b0}};
-      last_bank  <= 1'b0;
+      written <= {LANES{1'b0}};
+    end else if (prs_seq_flush || prs_tbl_tdone) begin
+      written <= {LANES{1'b0}};
     end else begin
-      if (prs_tbl_tw_valid) begin
-        written[prs_tbl_tw_bank] <= bank_now;
-        last_bank <= prs_tbl_tw_bank;
-      end
-      if (prs_tbl_tdone) begin
-        written[done_bank] <= {LANES{1'b0}};
-      end
+      written <= written_now;
     end
   end
 
   // HANDOVER
   a_table_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
-      prs_tbl_tdone |-> (done_now == {LANES{1'b1}}));
+      prs_tbl_tdone |-> (written_now == {LANES{1'b1}}));
 
   c_table_complete :
   cover property (@(posedge clk) disable iff (!rst_n) prs_tbl_tdone && prs_tbl_tw_rep);
@@ -70,7 +58,6 @@ bind prs_lut prs_lut_fresh_chk #(
     .rst_n           (rst_n),
     .prs_seq_flush   (prs_seq_flush),
     .prs_tbl_tw_valid(prs_tbl_tw_valid),
-    .prs_tbl_tw_bank (prs_tbl_tw_bank),
     .prs_tbl_tw_lane (prs_tbl_tw_lane),
     .prs_tbl_tw_rep  (prs_tbl_tw_rep),
     .prs_tbl_tdone   (prs_tbl_tdone)

@@ -6,6 +6,8 @@ module prs_tbl_chk #(
     parameter integer TC_W     = 102,
     parameter integer JI_BATCH = 0,
     parameter integer JI_K     = 21,
+    parameter integer TC_SLOT  = 0,
+    parameter integer TC_LAST  = 77,
     parameter integer VAL_W    = 10,
     parameter integer DATA_W   = 400
 ) (
@@ -25,7 +27,6 @@ module prs_tbl_chk #(
     input wire              prs_tbl_free_valid,
     input wire [      16:0] prs_tbl_free_bytes,
     input wire              prs_tbl_tw_valid,
-    input wire              prs_tbl_tw_bank,
     input wire [       6:0] prs_tbl_tw_lane,
     input wire              prs_tbl_tw_rep,
     input wire [DATA_W-1:0] prs_tbl_tw_data,
@@ -36,6 +37,8 @@ module prs_tbl_chk #(
     input wire              prs_tbl_qs_last,
     // internal state
     input wire [       1:0] prs_tbl_credits,
+    input wire              prs_tbl_bank_s5,
+    input wire              prs_tbl_free_s1,
     input wire              prs_tbl_issue_s0,
     input wire              prs_tbl_take_s0,
     input wire              prs_tbl_slot_s0,
@@ -57,6 +60,19 @@ module prs_tbl_chk #(
     end
     return 1'b1;
   endfunction
+
+  // BANK OF THE TABLE WRITE
+  // The bank does not leave the builder. It is taken from stage 5, a cycle
+  // ahead of the write it goes with.
+  logic write_bank;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_bank <= 1'b0;
+    end else begin
+      write_bank <= prs_tbl_bank_s5;
+    end
+  end
 
   // BANK OWNERSHIP MODEL
   // A bank belongs to the array from its tdone to its trel, and releases come
@@ -82,7 +98,7 @@ module prs_tbl_chk #(
       pass_rep      <= 1'b0;
     end else begin
       if (prs_tbl_tdone) begin
-        held[prs_tbl_tw_bank] <= 1'b1;
+        held[write_bank] <= 1'b1;
       end
       if (prs_lut_trel) begin
         held[release_bank] <= 1'b0;
@@ -131,11 +147,11 @@ module prs_tbl_chk #(
 
   // TABLE WRITES
   a_write_bank_free :
-  assert property (@(posedge clk) disable iff (!rst_n) prs_tbl_tw_valid |-> !held[prs_tbl_tw_bank]);
+  assert property (@(posedge clk) disable iff (!rst_n) prs_tbl_tw_valid |-> !held[write_bank]);
 
   a_write_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      prs_tbl_tw_valid |-> (prs_tbl_tw_lane == expected_lane) && (prs_tbl_tw_bank == expected_bank));
+      prs_tbl_tw_valid |-> (prs_tbl_tw_lane == expected_lane) && (write_bank == expected_bank));
 
   a_write_rep_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -252,6 +268,72 @@ module prs_tbl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       prs_tbl_free_valid |-> (prs_tbl_free_bytes[4:0] == 5'd0));
 
+  // FREE COUNT MODEL
+  // The last tile command of a job queues the job's B * K from its record,
+  // and every free takes the oldest. The count register holds B * K in the
+  // cycle after the job's last read issues, and B * K rounded up to whole
+  // words from then until the next job's last read, so it is checked on
+  // every cycle and not only with the pulse.
+  localparam integer RESERVE_DEPTH = 4;
+
+  logic [19:0] reserve_bytes[RESERVE_DEPTH];
+  logic [1:0] reserve_head;
+  logic [1:0] reserve_tail;
+  logic [2:0] reserve_count;
+  logic [19:0] free_model;
+
+  wire accept_slot = prs_seq_tc_tbl[TC_SLOT];
+  wire [15:0] accept_k = accept_slot ? prs_seq_job_info[JI_W+JI_K+:16] : prs_seq_job_info[JI_K+:16];
+  wire  [ 3:0] accept_batch = accept_slot ? prs_seq_job_info[JI_W+JI_BATCH+:4]
+                                          : prs_seq_job_info[JI_BATCH+:4];
+  wire [19:0] accept_bytes = {4'd0, accept_k} * accept_batch;
+  wire reserve = prs_seq_tc_tbl_valid && prs_tbl_tc_ready && prs_seq_tc_tbl[TC_LAST];
+  wire [19:0] head_bytes = reserve_bytes[reserve_head];
+  wire [19:0] head_words = (head_bytes + 20'd31) & ~20'd31;
+  wire [19:0] free_expected = prs_tbl_free_s1 ? head_bytes : free_model;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserve_head  <= '0;
+      reserve_tail  <= '0;
+      reserve_count <= '0;
+      free_model    <= '0;
+    end else if (prs_seq_flush) begin
+      reserve_head  <= '0;
+      reserve_tail  <= '0;
+      reserve_count <= '0;
+      free_model    <= '0;
+    end else begin
+      if (reserve) begin
+        reserve_tail <= reserve_tail + 2'd1;
+      end
+      if (prs_tbl_free_valid) begin
+        reserve_head <= reserve_head + 2'd1;
+      end
+      reserve_count <= reserve_count + 3'(reserve) - 3'(prs_tbl_free_valid);
+      if (prs_tbl_free_s1) begin
+        free_model <= head_words;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reserve) begin
+      reserve_bytes[reserve_tail] <= accept_bytes;
+    end
+  end
+
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n) {3'd0, prs_tbl_free_bytes} == free_expected);
+
+  a_free_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (prs_tbl_free_s1 || prs_tbl_free_valid) |-> reserve_count != 3'd0);
+
+  a_reserve_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reserve |-> reserve_count != 3'(RESERVE_DEPTH));
+
   // HANDSHAKE
   a_command_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -313,6 +395,8 @@ bind prs_tbl prs_tbl_chk #(
     .TC_W    (PRS_TC_W),
     .JI_BATCH(PRS_JI_BATCH),
     .JI_K    (PRS_JI_K),
+    .TC_SLOT (PRS_TC_SLOT),
+    .TC_LAST (PRS_TC_JOB_LAST),
     .VAL_W   (PRS_TBL_VAL_W),
     .DATA_W  (PRS_TBL_DATA_W)
 ) u_prs_tbl_chk (
@@ -330,7 +414,6 @@ bind prs_tbl prs_tbl_chk #(
     .prs_tbl_free_valid  (prs_tbl_free_valid),
     .prs_tbl_free_bytes  (prs_tbl_free_bytes),
     .prs_tbl_tw_valid    (prs_tbl_tw_valid),
-    .prs_tbl_tw_bank     (prs_tbl_tw_bank),
     .prs_tbl_tw_lane     (prs_tbl_tw_lane),
     .prs_tbl_tw_rep      (prs_tbl_tw_rep),
     .prs_tbl_tw_data     (prs_tbl_tw_data),
@@ -340,6 +423,8 @@ bind prs_tbl prs_tbl_chk #(
     .prs_tbl_qs_chunk    (prs_tbl_qs_chunk),
     .prs_tbl_qs_last     (prs_tbl_qs_last),
     .prs_tbl_credits     (prs_tbl_credits),
+    .prs_tbl_bank_s5     (prs_tbl_bank_s5),
+    .prs_tbl_free_s1     (prs_tbl_free_s1),
     .prs_tbl_issue_s0    (prs_tbl_issue_s0),
     .prs_tbl_take_s0     (prs_tbl_take_s0),
     .prs_tbl_slot_s0     (prs_tbl_slot_s0),

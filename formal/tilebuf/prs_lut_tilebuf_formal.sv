@@ -30,8 +30,8 @@ module prs_lut_tilebuf_formal #(
   localparam integer LROW_W = USED_W * QUARTERS;
   localparam integer LROWS_W = ROW_W + 1;
   localparam integer MAX_LROWS = 1 << ROW_W;
-  localparam integer WORD_W = ROW_W - 1;
-  localparam integer ACC_ADDR_W = 3 + WORD_W;
+  localparam integer WORD_INDEX_W = ROW_W - 1;
+  localparam integer ACC_ADDR_W = 3 + WORD_INDEX_W;
   localparam integer TILE_W = 2;  // tile count modulo 4, at most two in flight
   localparam integer POS_W = TILE_W + ROW_W;
   localparam integer READ_W = TILE_W + 3 + 2 + ROW_W;
@@ -238,13 +238,13 @@ module prs_lut_tilebuf_formal #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   prs_lut_ctrl #(
-      .TC_W      (PRS_TC_W),
-      .QUARTERS  (QUARTERS),
-      .CREDITS   (PRS_DQ_CREDITS),
-      .ROW_W     (ROW_W),
-      .WORD_W    (WORD_W),
-      .ACC_ADDR_W(ACC_ADDR_W),
-      .CORRECT   (0)
+      .TC_W        (PRS_TC_W),
+      .QUARTERS    (QUARTERS),
+      .CREDITS     (PRS_DQ_CREDITS),
+      .ROW_W       (ROW_W),
+      .WORD_INDEX_W(WORD_INDEX_W),
+      .ACC_ADDR_W  (ACC_ADDR_W),
+      .CORRECT     (0)
   ) dut_ctrl (
       .clk                 (clk),
       .rst_n               (rst_n),

@@ -12,7 +12,6 @@ module prs_lut #(
     prs_lut_lr_ready,
     prs_dec_lr_data,
     prs_tbl_tw_valid,
-    prs_tbl_tw_bank,
     prs_tbl_tw_lane,
     prs_tbl_tw_rep,
     prs_tbl_tw_data,
@@ -59,7 +58,6 @@ module prs_lut #(
   input wire [PRS_LROW_W-1:0] prs_dec_lr_data;
 
   input wire prs_tbl_tw_valid;
-  input wire prs_tbl_tw_bank;
   input wire [LANE_W-1:0] prs_tbl_tw_lane;
   input wire prs_tbl_tw_rep;
   input wire [PRS_TBL_DATA_W-1:0] prs_tbl_tw_data;
@@ -255,13 +253,7 @@ module prs_lut #(
   endgenerate
 
   // TABLES
-  // Tables are loaded for reading in the order they complete, so the bank
-  // number only matters to the builder's own count.
   wire [LANES*PRS_TBL_VAL_W-1:0] prs_lut_lookup_s4;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_bank = prs_tbl_tw_bank;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   prs_lut_tables #(
       .LANES    (LANES),

@@ -1,12 +1,12 @@
 // Array control: tile halves, writer, pass order and lane row entry.
 module prs_lut_ctrl #(
-    parameter integer TC_W       = 102,
-    parameter integer QUARTERS   = 1,    // passes per tile and token, 4 at LANES = 24
-    parameter integer CREDITS    = 16,
-    parameter integer ROW_W      = 8,
-    parameter integer WORD_W     = 5,    // word index bits, ACC_ADDR_W less the pass
-    parameter integer ACC_ADDR_W = 8,
-    parameter integer CORRECT    = 0     // build R: lane rows take correction entries
+    parameter integer TC_W         = 102,
+    parameter integer QUARTERS     = 1,    // passes per tile and token, 4 at LANES = 24
+    parameter integer CREDITS      = 16,
+    parameter integer ROW_W        = 8,
+    parameter integer WORD_INDEX_W = 5,    // word index bits, ACC_ADDR_W less the pass
+    parameter integer ACC_ADDR_W   = 8,
+    parameter integer CORRECT      = 0     // build R: lane rows take correction entries
 ) (
     input  wire                  clk,
     input  wire                  rst_n,
@@ -89,7 +89,7 @@ module prs_lut_ctrl #(
   // Word indices and the pass fill the accumulator address. The undefined
   // module stops elaboration when they do not.
   generate
-    if (WORD_W + PASS_W != ACC_ADDR_W) begin : g_address_check
+    if (WORD_INDEX_W + PASS_W != ACC_ADDR_W) begin : g_address_check
       prs_lut_ctrl_address_unsupported u_address_check ();
     end
   endgenerate
@@ -203,7 +203,7 @@ module prs_lut_ctrl #(
   wire write_a = use_acc && !finish && (finish_a || last_row);
   wire write_b = use_acc && !finish && straddle && last_row;
   wire [ACC_ADDR_W-1:0] addr_a = third_rows ? {1'b0, acc_row[ACC_ROW_W-1:3]}
-                                            : {read_pass, acc_row[WORD_W+2:3]};
+                                            : {read_pass, acc_row[WORD_INDEX_W+2:3]};
   wire [ACC_ADDR_W-1:0] addr_b = addr_a + 1'b1;
   wire [ACC_ADDR_W-1:0] addr_before = addr_a - 1'b1;
   wire [ACC_ADDR_W-1:0] read_addr = new_a ? addr_a : addr_b;

@@ -17,7 +17,6 @@ module prs_tbl #(
     prs_tbl_free_valid,
     prs_tbl_free_bytes,
     prs_tbl_tw_valid,
-    prs_tbl_tw_bank,
     prs_tbl_tw_lane,
     prs_tbl_tw_rep,
     prs_tbl_tw_data,
@@ -93,7 +92,6 @@ module prs_tbl #(
   output reg [SP_BYTES_W-1:0] prs_tbl_free_bytes;
 
   output reg prs_tbl_tw_valid;
-  output reg prs_tbl_tw_bank;
   output reg [LANE_W-1:0] prs_tbl_tw_lane;
   output reg prs_tbl_tw_rep;
   output wire [PRS_TBL_DATA_W-1:0] prs_tbl_tw_data;
@@ -566,8 +564,12 @@ module prs_tbl #(
   endgenerate
 
   // ENTRIES
+  // The array takes tables in the order they complete and has no use for the
+  // bank, so it stays inside for the bound checker.
   reg              prs_tbl_valid_s5;
+  /* verilator lint_off UNUSEDSIGNAL */
   reg              prs_tbl_bank_s5;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [LANE_W-1:0] prs_tbl_lane_s5;
   reg              prs_tbl_rep_s5;
   reg              prs_tbl_done_s5;
@@ -588,7 +590,6 @@ module prs_tbl #(
       prs_tbl_done_s5    <= 1'b0;
       prs_tbl_free_s5    <= 1'b0;
       prs_tbl_tw_valid   <= 1'b0;
-      prs_tbl_tw_bank    <= 1'b0;
       prs_tbl_tw_lane    <= {LANE_W{1'b0}};
       prs_tbl_tw_rep     <= 1'b0;
       prs_tbl_tdone      <= 1'b0;
@@ -608,7 +609,6 @@ module prs_tbl #(
       prs_tbl_done_s5    <= prs_tbl_group_valid_s4 && prs_tbl_group_last_s4 && prs_tbl_done_s4;
       prs_tbl_free_s5    <= prs_tbl_group_valid_s4 && prs_tbl_group_last_s4 && prs_tbl_free_s4;
       prs_tbl_tw_valid   <= prs_tbl_valid_s5;
-      prs_tbl_tw_bank    <= prs_tbl_bank_s5;
       prs_tbl_tw_lane    <= prs_tbl_lane_s5;
       prs_tbl_tw_rep     <= prs_tbl_rep_s5;
       prs_tbl_tdone      <= prs_tbl_done_s5;

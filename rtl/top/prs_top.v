@@ -170,7 +170,6 @@ module prs_top #(
   wire                  prs_tbl_free_valid;
   wire [          16:0] prs_tbl_free_bytes;
   wire                  prs_tbl_tw_valid;
-  wire                  prs_tbl_tw_bank;
   wire [           6:0] prs_tbl_tw_lane;
   wire                  prs_tbl_tw_rep;
   wire [PRS_TBL_DATA_W-1:0] prs_tbl_tw_data;
@@ -462,7 +461,6 @@ module prs_top #(
       .prs_tbl_free_valid  (prs_tbl_free_valid),
       .prs_tbl_free_bytes  (prs_tbl_free_bytes),
       .prs_tbl_tw_valid    (prs_tbl_tw_valid),
-      .prs_tbl_tw_bank     (prs_tbl_tw_bank),
       .prs_tbl_tw_lane     (prs_tbl_tw_lane),
       .prs_tbl_tw_rep      (prs_tbl_tw_rep),
       .prs_tbl_tw_data     (prs_tbl_tw_data),
@@ -489,7 +487,6 @@ module prs_top #(
       .prs_lut_lr_ready    (prs_lut_lr_ready),
       .prs_dec_lr_data     (prs_dec_lr_data),
       .prs_tbl_tw_valid    (prs_tbl_tw_valid),
-      .prs_tbl_tw_bank     (prs_tbl_tw_bank),
       .prs_tbl_tw_lane     (prs_tbl_tw_lane),
       .prs_tbl_tw_rep      (prs_tbl_tw_rep),
       .prs_tbl_tw_data     (prs_tbl_tw_data),

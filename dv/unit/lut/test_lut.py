@@ -78,7 +78,7 @@ class Bench:
         dut = self.dut
         dut.rst_n.value = 0
         for name in ("prs_seq_tc_lut_valid", "prs_dec_lr_valid", "prs_tbl_tw_valid",
-                     "prs_tbl_tw_bank", "prs_tbl_tw_lane", "prs_tbl_tw_rep", "prs_tbl_tdone",
+                     "prs_tbl_tw_lane", "prs_tbl_tw_rep", "prs_tbl_tdone",
                      "prs_dq_credit", "prs_seq_flush", "prs_seq_tc_lut", "prs_dec_lr_data",
                      "prs_tbl_tw_data", "prs_cor_cv_valid",
                      "prs_cor_cv_data"):
@@ -161,7 +161,6 @@ class Bench:
             if rng.random() >= self.tw_gap:
                 lane, rep, data = self.table_queue.popleft()
                 self.drive("prs_tbl_tw_valid", 1)
-                self.drive("prs_tbl_tw_bank", self.bank)
                 self.drive("prs_tbl_tw_lane", lane)
                 self.drive("prs_tbl_tw_rep", rep)
                 self.drive("prs_tbl_tw_data", data)

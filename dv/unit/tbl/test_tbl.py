@@ -86,8 +86,7 @@ class Bench:
         self.chunks_seen = set()
         self.lanes_written = set()
         self.expected = None  # tables of the pass being written
-        self.bank = 0
-        self.held = deque()  # banks the array holds, with their release cycle
+        self.held = deque()  # release cycles of the tables the array holds
         self.reads = deque()  # (due cycle, address)
         self.flush_at = None
         self.flushed = []
@@ -161,7 +160,6 @@ class Bench:
         self.expected = None
         self.held.clear()
         self.reads.clear()
-        self.bank = 0
         self.base = (self.base + self.reserved) % SPAD_BYTES
         self.reserved = self.written = self.freed = 0
         self.flush_at = None
@@ -220,14 +218,13 @@ class Bench:
             self.fail("table write with no pass due")
             return
         job, tile, token, quarter = self.passes[0]
-        bank = int(dut.prs_tbl_tw_bank.value)
         lane = int(dut.prs_tbl_tw_lane.value)
         rep = int(dut.prs_tbl_tw_rep.value)
         data = int(dut.prs_tbl_tw_data.value)
-        if bank != self.bank:
-            self.fail(f"table write to bank {bank}, expected bank {self.bank}")
-        if any(held == bank for held, _ in self.held):
-            self.fail(f"table write to bank {bank} while the array holds it")
+        # The bank is not on the ports, and its order is checked by the bound
+        # checker. The array has two banks, so it must not hold two tables.
+        if len(self.held) == 2:
+            self.fail("table write while the array holds both banks")
         if rep and LANES != 96:
             self.fail("rep set with 24 lanes")
         lanes = [lane, lane + 32, lane + 64] if rep else [lane]
@@ -249,8 +246,7 @@ class Bench:
             self.expected = None
             self.passes.popleft()
             job.passes_left -= 1
-            self.held.append((bank, self.cycle + self.rng.randint(*self.release_delay)))
-            self.bank ^= 1
+            self.held.append(self.cycle + self.rng.randint(*self.release_delay))
 
     def check_slices(self):
         dut = self.dut
@@ -340,12 +336,11 @@ class Bench:
     # Banks come back in the order they were completed.
     def drive_release(self):
         dut = self.dut
-        if self.held and self.held[0][1] <= self.cycle:
+        if self.held and self.held[0] <= self.cycle:
             self.held.popleft()
             dut.prs_lut_trel.value = 1
             if self.held:
-                bank, due = self.held[0]
-                self.held[0] = (bank, max(due, self.cycle + 1))
+                self.held[0] = max(self.held[0], self.cycle + 1)
         else:
             dut.prs_lut_trel.value = 0
 
