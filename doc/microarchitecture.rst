@@ -173,7 +173,7 @@ Data streams
      - offset and residual beats, ``mo_beats`` and ``mr_beats`` per tile
    * - ``prs_tbl_tw_*``
      - tbl to lut
-     - table write (pulse): bank, lane, replicate, entries 1 to 40
+     - table write (pulse): lane, replicate, entries 1 to 40
    * - ``prs_tbl_tdone``, ``prs_lut_trel``
      - tbl to lut, lut to tbl
      - a table is complete, a bank is released (pulses)
@@ -296,11 +296,12 @@ offsets and residuals of two tiles, taken from ``prs_dec_of_*`` and
 
 Offsets are stored 32 to a word, even words in one RAM bank and odd words
 in the other, so the three offsets of a lane row, which may straddle two
-words, are read in one cycle. Residuals are stored one decoder beat (seven
-rows) to a word. A read is skipped when its word is the one read last, which
-lets the metadata writes take those cycles. Each RAM holds its last read
-word (``prs_ram_sp_keep``), so a skipped read takes its word from there. A
-write to that word clears its tag.
+words, are read in one cycle. This two-bank store is ``prs_entry_store``,
+the same module that holds the scales of dequantize. Residuals are stored
+one decoder beat (seven rows) to a word. A read is skipped when its word is
+the one read last, which lets the metadata writes take those cycles. Each
+RAM holds its last read word (``prs_ram_sp_keep``), so a skipped read takes
+its word from there. A write to that word clears its tag.
 
 In the array a lane row claims an entry of an eight-entry queue as it
 enters, and the entry is read into the pipeline four cycles later. The queue
@@ -444,11 +445,13 @@ second pass. Beats after an error are dropped unread, so the address check
 ``a_tag_addr`` is off after a halt and while a flush is requested.
 
 The quantizer takes LANES / 3 values per cycle, a whole beat with 96 lanes
-and a quarter of one with 24. Every stage runs on its own gated clock, which
-ticks only for a valid group, so its registers need no enable mux. Sums of
-four q, then of up to four such sums, then the group's sum and the running
-sum form the token sums, which land two cycles after the token's last group.
-Each token's sum is written on its own gated clock.
+and a quarter of one with 24. The registers of each stage are one
+``prs_gated_reg``, which loads only for a valid group, so they need no enable
+mux. Sums of four q, then of up to four such sums, then the group's sum and
+the running sum form the token sums, which land two cycles after the token's
+last group. Each token's sum is a ``prs_gated_reg`` of its own and has no
+reset. A sum is written before its token's count rises, which
+``a_tsum_before_count`` asserts, and no unit reads it before that count.
 
 With 96 lanes, the q values of a beat go into a q buffer of 512 entries in
 two single-port banks, and the writer takes one entry per cycle. With 24
@@ -559,7 +562,7 @@ after its ``prs_tbl_tdone``. Releases are raised as before, so the builder
 still works with two banks. It can write a new table only after a release,
 and its first write then lands no earlier than the load, which takes the
 spare copy from before that edge. Tables are read in the order they
-complete, so ``prs_tbl_tw_bank`` is not used.
+complete, so a table write carries no bank.
 
 Row accumulators
 ~~~~~~~~~~~~~~~~
@@ -832,7 +835,8 @@ responses return in burst order, and the address of a failing burst is found
 by a second walk over the row block's bursts.
 
 The pair store and the scale store skip a read when the word they need is the
-one read last (a tag hit). The scale store's banks hold their last read word
+one read last (a tag hit). The scale store is a ``prs_entry_store`` with 16
+scales to a word, and its banks hold their last read word
 (``prs_ram_sp_keep``). The pair store keeps the word it read in a
 ``prs_gated_reg`` of its own, loaded in the cycle after the read, because a
 straddling operation needs that word and the next read's data in the same

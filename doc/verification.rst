@@ -1559,8 +1559,10 @@ the same run. ``make mutants`` runs every row.
 - The table builder's rows (M05, M12, M20, M27) run the 96-lane build D model
   of its unit testbench (``dv/unit/tbl``). The testbench plays the sequencer,
   the activation unit and the array. It checks every table write against the
-  entries computed from the q values, the bank order and ownership, the freed
-  byte counts and, in build R, the slice chunks. It overwrites freed
+  entries computed from the q values, that no table is written while the
+  array holds both banks, the freed byte counts and, in build R, the slice
+  chunks. The bound checker asserts the bank order and, every cycle, the
+  value of the free-count register (``a_free_count``). It overwrites freed
   scratchpad bytes at once and drives random data on the read port outside
   the read latency, so a table built from freed or mistimed bytes fails the
   entry check. One test flushes in the middle of a pass and then runs new
@@ -1894,8 +1896,10 @@ now unmatched.
   and the fill is empty. Proved on ``prs_lut_acc`` at its default parameters,
   which are those ``prs_lut`` gives it in build D at 96 lanes, with every net
   matched. The 24-lane parameters (``QUARTERS`` = 4) were not run.
-- M33 sets the reset value of the read tag of offset bank 1 in
-  ``prs_cor_meta``. The tag is compared only while its valid bit is set or to
+- M33 sets the reset value of the read tag of bank 1 in
+  ``prs_entry_store``, which holds the correction unit's offsets and the
+  scales of dequantize. The proof reads ``prs_cor_meta`` and so covers the
+  correction unit's instance only. The tag is compared only while its valid bit is set or to
   clear that bit, and the bit is set only when the tag is loaded. Proved with
   the tag and its valid bit unmatched, in under a minute.
 - M22 gives a zero product of ``prs_dq_fmul`` an all-ones exponent. Every

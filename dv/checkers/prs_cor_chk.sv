@@ -259,9 +259,9 @@ bind prs_cor prs_cor_chk #(
     .reserved            (reserved),
     .out_count           (u_out.count),
     .push_s7             (push_s7),
-    .bank0_rd            (u_meta.bank0_rd),
-    .bank1_rd            (u_meta.bank1_rd),
+    .bank0_rd            (u_meta.u_ofs.bank0_rd),
+    .bank1_rd            (u_meta.u_ofs.bank1_rd),
     .res_rd              (u_meta.res_rd),
-    .of_wr               (u_meta.of_wr),
+    .of_wr               (u_meta.u_ofs.wr),
     .rs_wr               (u_meta.rs_wr)
 );

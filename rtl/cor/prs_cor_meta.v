@@ -29,8 +29,6 @@ module prs_cor_meta (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer WORD_W = PRS_BEAT_W / 2;  // 32 offsets
-  localparam integer OFS_DEPTH = 32;
-  localparam integer OFS_AW = 5;
   localparam integer RES_W = PRS_BEAT_W;
   localparam integer RES_DEPTH = 128;
   localparam integer RES_AW = 7;
@@ -66,71 +64,53 @@ module prs_cor_meta (
   output wire [ROW_W-1:0] rd_row_s1;
   output wire [23:0] rd_offsets_s1;
 
-  // OFFSET READ ADDRESSES
-  // Entries base to base + 2 lie in word w0 and possibly w0 + 1, which sit in
-  // opposite banks, so both words are read in one cycle.
-  wire [4:0] first_word = rd_base[9:5];
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [4:0] next_word = first_word + 1'b1;  // its parity picks the other bank
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [OFS_AW-1:0] first_addr = {rd_half, first_word[4:1]};
-  wire [OFS_AW-1:0] next_addr = {rd_half, next_word[4:1]};
-  wire [OFS_AW-1:0] bank0_rd_addr = first_word[0] ? next_addr : first_addr;
-  wire [OFS_AW-1:0] bank1_rd_addr = first_word[0] ? first_addr : next_addr;
-  wire [RES_AW-1:0] res_rd_addr = {rd_half, rd_beat};
+  // OFFSETS
+  // Thirty-two offsets to a word, so the three of a lane row may straddle two
+  // words. Even words sit in one bank and odd words in the other.
+  prs_entry_store #(
+      .WORD_W  (WORD_W),
+      .ENTRY_W (8),
+      .ENTRIES (3),
+      .INDEX_W (5),
+      .REGION_W(1)
+  ) u_ofs (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .wr_valid  (of_valid),
+      .wr_ready  (of_ready),
+      .wr_region (of_half),
+      .wr_beat   (of_beat),
+      .wr_data   (of_data),
+      .rd_valid  (rd_valid),
+      .rd_need   (rd_ofs),
+      .rd_region (rd_half),
+      .rd_base   (rd_base),
+      .rd_entries(rd_offsets_s1)
+  );
 
-  // TAGS
-  // Every read word is kept in flops, so a read is skipped when the tag shows
+  // RESIDUAL TAG
+  // The read word is kept in flops, so a read is skipped when the tag shows
   // the word is already there. Writes take the skipped cycles.
-  reg [OFS_AW-1:0] bank0_tag;
-  reg [OFS_AW-1:0] bank1_tag;
+  wire [RES_AW-1:0] res_rd_addr = {rd_half, rd_beat};
+  wire [RES_AW-1:0] rs_addr = {rs_half, rs_beat};
   reg [RES_AW-1:0] res_tag;
-  reg bank0_tag_valid;
-  reg bank1_tag_valid;
   reg res_tag_valid;
 
-  wire ofs_req = rd_valid && rd_ofs;
   wire res_req = rd_valid && rd_res;
-  wire bank0_rd = ofs_req && !(bank0_tag_valid && (bank0_tag == bank0_rd_addr));
-  wire bank1_rd = ofs_req && !(bank1_tag_valid && (bank1_tag == bank1_rd_addr));
   wire res_rd = res_req && !(res_tag_valid && (res_tag == res_rd_addr));
 
-  // WRITES YIELD TO READS
-  // An offset beat is two words, the even one in bank 0 and the odd one in bank 1.
-  wire [OFS_AW-1:0] of_addr = {of_half, of_beat};
-  wire [RES_AW-1:0] rs_addr = {rs_half, rs_beat};
-
-  assign of_ready = !bank0_rd && !bank1_rd;
   assign rs_ready = !res_rd;
 
-  wire of_wr = of_valid && of_ready;
   wire rs_wr = rs_valid && rs_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bank0_tag       <= {OFS_AW{1'b0}};
-      bank1_tag       <= {OFS_AW{1'b0}};
-      res_tag         <= {RES_AW{1'b0}};
-      bank0_tag_valid <= 1'b0;
-      bank1_tag_valid <= 1'b0;
-      res_tag_valid   <= 1'b0;
+      res_tag       <= {RES_AW{1'b0}};
+      res_tag_valid <= 1'b0;
     end else if (clear) begin
-      bank0_tag_valid <= 1'b0;
-      bank1_tag_valid <= 1'b0;
-      res_tag_valid   <= 1'b0;
+      res_tag_valid <= 1'b0;
     end else begin
-      if (bank0_rd) begin
-        bank0_tag       <= bank0_rd_addr;
-        bank0_tag_valid <= 1'b1;
-      end else if (of_wr && (bank0_tag == of_addr)) begin
-        bank0_tag_valid <= 1'b0;
-      end
-      if (bank1_rd) begin
-        bank1_tag       <= bank1_rd_addr;
-        bank1_tag_valid <= 1'b1;
-      end else if (of_wr && (bank1_tag == of_addr)) begin
-        bank1_tag_valid <= 1'b0;
-      end
       if (res_rd) begin
         res_tag       <= res_rd_addr;
         res_tag_valid <= 1'b1;
@@ -140,41 +120,11 @@ module prs_cor_meta (
     end
   end
 
-  // RAMS
-  // Each RAM holds its last read word, so a tag hit is served from there.
-  wire [WORD_W-1:0] bank0_rdata;
-  wire [WORD_W-1:0] bank1_rdata;
+  // RESIDUAL RAM
+  // It holds its last read word, so a tag hit is served from there.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ RES_W-1:0] res_rdata;  // bits 511:476 of a residual beat are ignored
+  wire [RES_W-1:0] res_rdata;  // bits 511:476 of a residual beat are ignored
   /* verilator lint_on UNUSEDSIGNAL */
-
-  prs_ram_sp_keep #(
-      .DEPTH (OFS_DEPTH),
-      .WIDTH (WORD_W),
-      .ADDR_W(OFS_AW)
-  ) u_ofs_bank0 (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .ce   (bank0_rd || of_wr),
-      .we   (of_wr),
-      .addr (of_wr ? of_addr : bank0_rd_addr),
-      .wdata(of_data[WORD_W-1:0]),
-      .rdata(bank0_rdata)
-  );
-
-  prs_ram_sp_keep #(
-      .DEPTH (OFS_DEPTH),
-      .WIDTH (WORD_W),
-      .ADDR_W(OFS_AW)
-  ) u_ofs_bank1 (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .ce   (bank1_rd || of_wr),
-      .we   (of_wr),
-      .addr (of_wr ? of_addr : bank1_rd_addr),
-      .wdata(of_data[2*WORD_W-1:WORD_W]),
-      .rdata(bank1_rdata)
-  );
 
   prs_ram_sp_keep #(
       .DEPTH (RES_DEPTH),
@@ -190,21 +140,14 @@ module prs_cor_meta (
       .rdata(res_rdata)
   );
 
-  // SELECT
-  reg first_odd_s1;
-  reg [4:0] byte_s1;
+  // ROW SELECT
   reg [2:0] slot_s1;
 
   always @(posedge clk) begin
     if (rd_valid) begin
-      first_odd_s1 <= first_word[0];
-      byte_s1      <= rd_base[4:0];
-      slot_s1      <= rd_slot;
+      slot_s1 <= rd_slot;
     end
   end
-
-  wire [2*WORD_W-1:0] window = first_odd_s1 ? {bank0_rdata, bank1_rdata} : {bank1_rdata, bank0_rdata};
-  assign rd_offsets_s1 = window[{1'b0, byte_s1, 3'b000}+:24];
 
   // Slot 7 never occurs, because a beat holds seven rows.
   reg [ROW_W-1:0] row;
