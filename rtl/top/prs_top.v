@@ -4,29 +4,29 @@ module prs_top #(
     parameter integer LANES   = 96,
     parameter integer ADDR_W  = 40
 ) (
-    input  wire              clk,
-    input  wire              rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // REGISTERS
-    input  wire [      11:0] s_axil_awaddr,
-    input  wire [       2:0] s_axil_awprot,
-    input  wire              s_axil_awvalid,
-    output wire              s_axil_awready,
-    input  wire [      31:0] s_axil_wdata,
-    input  wire [       3:0] s_axil_wstrb,
-    input  wire              s_axil_wvalid,
-    output wire              s_axil_wready,
-    output wire [       1:0] s_axil_bresp,
-    output wire              s_axil_bvalid,
-    input  wire              s_axil_bready,
-    input  wire [      11:0] s_axil_araddr,
-    input  wire [       2:0] s_axil_arprot,
-    input  wire              s_axil_arvalid,
-    output wire              s_axil_arready,
-    output wire [      31:0] s_axil_rdata,
-    output wire [       1:0] s_axil_rresp,
-    output wire              s_axil_rvalid,
-    input  wire              s_axil_rready,
+    input  wire [11:0] s_axil_awaddr,
+    input  wire [ 2:0] s_axil_awprot,
+    input  wire        s_axil_awvalid,
+    output wire        s_axil_awready,
+    input  wire [31:0] s_axil_wdata,
+    input  wire [ 3:0] s_axil_wstrb,
+    input  wire        s_axil_wvalid,
+    output wire        s_axil_wready,
+    output wire [ 1:0] s_axil_bresp,
+    output wire        s_axil_bvalid,
+    input  wire        s_axil_bready,
+    input  wire [11:0] s_axil_araddr,
+    input  wire [ 2:0] s_axil_arprot,
+    input  wire        s_axil_arvalid,
+    output wire        s_axil_arready,
+    output wire [31:0] s_axil_rdata,
+    output wire [ 1:0] s_axil_rresp,
+    output wire        s_axil_rvalid,
+    input  wire        s_axil_rready,
 
     // WEIGHT PORT
     output wire [       1:0] m_axi_w_arid,
@@ -74,7 +74,7 @@ module prs_top #(
     input  wire              m_axi_d_rvalid,
     output wire              m_axi_d_rready,
 
-    output wire              irq
+    output wire irq
 );
 
   /* verilator lint_off UNUSEDPARAM */  // shared constants, few used here
@@ -94,126 +94,126 @@ module prs_top #(
   );
 
   // SEQUENCER SIGNALS
-  wire [2*PRS_JI_W-1:0] prs_seq_job_info;
-  wire                  prs_seq_wf_valid;
-  wire                  prs_seq_wf_slot;
-  wire                  prs_seq_act_valid;
-  wire                  prs_seq_act_slot;
-  wire                  prs_seq_tc_dec_valid;
-  wire [  PRS_TC_W-1:0] prs_seq_tc_dec;
-  wire                  prs_seq_tc_tbl_valid;
-  wire [  PRS_TC_W-1:0] prs_seq_tc_tbl;
-  wire                  prs_seq_tc_lut_valid;
-  wire [  PRS_TC_W-1:0] prs_seq_tc_lut;
-  wire                  prs_seq_tc_dq_valid;
-  wire [  PRS_TC_W-1:0] prs_seq_tc_dq;
-  wire                  prs_seq_tc_cor_valid;
-  wire [  PRS_TC_W-1:0] prs_seq_tc_cor;
-  wire                  prs_seq_commit;
-  wire                  prs_seq_flush_req;
-  wire                  prs_seq_flush;
-  wire                  prs_seq_act_ar_ready;
-  wire                  prs_seq_act_r_valid;
-  wire [         511:0] prs_seq_act_r_data;
-  wire [           1:0] prs_seq_act_r_resp;
-  wire                  prs_seq_act_r_last;
-  wire                  prs_seq_dq_aw_ready;
-  wire                  prs_seq_dq_w_ready;
-  wire                  prs_seq_dq_b_valid;
-  wire [           1:0] prs_seq_dq_b_resp;
+  wire [    2*PRS_JI_W-1:0] prs_seq_job_info;
+  wire                      prs_seq_wf_valid;
+  wire                      prs_seq_wf_slot;
+  wire                      prs_seq_act_valid;
+  wire                      prs_seq_act_slot;
+  wire                      prs_seq_tc_dec_valid;
+  wire [      PRS_TC_W-1:0] prs_seq_tc_dec;
+  wire                      prs_seq_tc_tbl_valid;
+  wire [      PRS_TC_W-1:0] prs_seq_tc_tbl;
+  wire                      prs_seq_tc_lut_valid;
+  wire [      PRS_TC_W-1:0] prs_seq_tc_lut;
+  wire                      prs_seq_tc_dq_valid;
+  wire [      PRS_TC_W-1:0] prs_seq_tc_dq;
+  wire                      prs_seq_tc_cor_valid;
+  wire [      PRS_TC_W-1:0] prs_seq_tc_cor;
+  wire                      prs_seq_commit;
+  wire                      prs_seq_flush_req;
+  wire                      prs_seq_flush;
+  wire                      prs_seq_act_ar_ready;
+  wire                      prs_seq_act_r_valid;
+  wire [             511:0] prs_seq_act_r_data;
+  wire [               1:0] prs_seq_act_r_resp;
+  wire                      prs_seq_act_r_last;
+  wire                      prs_seq_dq_aw_ready;
+  wire                      prs_seq_dq_w_ready;
+  wire                      prs_seq_dq_b_valid;
+  wire [               1:0] prs_seq_dq_b_resp;
 
   // WEIGHT FETCH SIGNALS
-  wire                  prs_wf_cmd_ready;
-  wire                  prs_wf_valid;
-  wire [         511:0] prs_wf_data;
-  wire [           1:0] prs_wf_resp;
-  wire                  prs_wf_last;
-  wire                  prs_wf_slot;
-  wire                  prs_wf_idle;
+  wire                      prs_wf_cmd_ready;
+  wire                      prs_wf_valid;
+  wire [             511:0] prs_wf_data;
+  wire [               1:0] prs_wf_resp;
+  wire                      prs_wf_last;
+  wire                      prs_wf_slot;
+  wire                      prs_wf_idle;
 
   // DECODER SIGNALS
-  wire                  prs_dec_tc_ready;
-  wire                  prs_dec_wf_ready;
-  wire                  prs_dec_lr_valid;
-  wire [ PRS_LROW_W-1:0] prs_dec_lr_data;
-  wire                  prs_dec_sc_valid;
-  wire [         511:0] prs_dec_sc_data;
-  wire                  prs_dec_of_valid;
-  wire [         511:0] prs_dec_of_data;
-  wire                  prs_dec_rs_valid;
-  wire [         511:0] prs_dec_rs_data;
-  wire                  prs_dec_st_valid;
-  wire                  prs_dec_st_slot;
-  wire [           7:0] prs_dec_st_code;
-  wire [    ADDR_W-1:0] prs_dec_st_loc;
+  wire                      prs_dec_tc_ready;
+  wire                      prs_dec_wf_ready;
+  wire                      prs_dec_lr_valid;
+  wire [    PRS_LROW_W-1:0] prs_dec_lr_data;
+  wire                      prs_dec_sc_valid;
+  wire [             511:0] prs_dec_sc_data;
+  wire                      prs_dec_of_valid;
+  wire [             511:0] prs_dec_of_data;
+  wire                      prs_dec_rs_valid;
+  wire [             511:0] prs_dec_rs_data;
+  wire                      prs_dec_st_valid;
+  wire                      prs_dec_st_slot;
+  wire [               7:0] prs_dec_st_code;
+  wire [        ADDR_W-1:0] prs_dec_st_loc;
 
   // ACTIVATION SIGNALS
-  wire                  prs_act_cmd_ready;
-  wire                  prs_act_ar_valid;
-  wire [    ADDR_W-1:0] prs_act_ar_addr;
-  wire [           7:0] prs_act_ar_len;
-  wire                  prs_act_st_valid;
-  wire                  prs_act_st_slot;
-  wire [           7:0] prs_act_st_code;
-  wire [    ADDR_W-1:0] prs_act_st_loc;
-  wire [        2*16-1:0] prs_act_base;
-  wire [         2*4-1:0] prs_act_tokens;
-  wire [      2*8*16-1:0] prs_act_absmax;
-  wire [      2*8*24-1:0] prs_act_tsum;
-  wire [         255:0] prs_act_sp_rd_data;
-  wire                  prs_act_idle;
+  wire                      prs_act_cmd_ready;
+  wire                      prs_act_ar_valid;
+  wire [        ADDR_W-1:0] prs_act_ar_addr;
+  wire [               7:0] prs_act_ar_len;
+  wire                      prs_act_st_valid;
+  wire                      prs_act_st_slot;
+  wire [               7:0] prs_act_st_code;
+  wire [        ADDR_W-1:0] prs_act_st_loc;
+  wire [          2*16-1:0] prs_act_base;
+  wire [           2*4-1:0] prs_act_tokens;
+  wire [        2*8*16-1:0] prs_act_absmax;
+  wire [        2*8*24-1:0] prs_act_tsum;
+  wire [             255:0] prs_act_sp_rd_data;
+  wire                      prs_act_idle;
 
   // TABLE BUILDER SIGNALS
-  wire                  prs_tbl_tc_ready;
-  wire                  prs_tbl_sp_rd_valid;
-  wire [          15:0] prs_tbl_sp_rd_addr;
-  wire                  prs_tbl_free_valid;
-  wire [          16:0] prs_tbl_free_bytes;
-  wire                  prs_tbl_tw_valid;
-  wire [           6:0] prs_tbl_tw_lane;
-  wire                  prs_tbl_tw_rep;
+  wire                      prs_tbl_tc_ready;
+  wire                      prs_tbl_sp_rd_valid;
+  wire [              15:0] prs_tbl_sp_rd_addr;
+  wire                      prs_tbl_free_valid;
+  wire [              16:0] prs_tbl_free_bytes;
+  wire                      prs_tbl_tw_valid;
+  wire [               6:0] prs_tbl_tw_lane;
+  wire                      prs_tbl_tw_rep;
   wire [PRS_TBL_DATA_W-1:0] prs_tbl_tw_data;
-  wire                  prs_tbl_tdone;
-  wire                  prs_tbl_qs_valid;
-  wire [           3:0] prs_tbl_qs_chunk;
+  wire                      prs_tbl_tdone;
+  wire                      prs_tbl_qs_valid;
+  wire [               3:0] prs_tbl_qs_chunk;
   wire [PRS_QS_CHUNK_W-1:0] prs_tbl_qs_data;
-  wire                  prs_tbl_qs_last;
+  wire                      prs_tbl_qs_last;
 
   // ARRAY SIGNALS
-  wire                  prs_lut_tc_ready;
-  wire                  prs_lut_lr_ready;
-  wire                  prs_lut_trel;
-  wire                  prs_lut_sp_valid;
-  wire [           2:0] prs_lut_sp_mask;
-  wire [     3*ACC_W-1:0] prs_lut_sp_value;
-  wire [          23:0] prs_lut_sp_row;
-  wire [           2:0] prs_lut_sp_token;
-  wire                  prs_lut_sp_end;
-  wire                  prs_lut_cv_ready;
+  wire                      prs_lut_tc_ready;
+  wire                      prs_lut_lr_ready;
+  wire                      prs_lut_trel;
+  wire                      prs_lut_sp_valid;
+  wire [               2:0] prs_lut_sp_mask;
+  wire [       3*ACC_W-1:0] prs_lut_sp_value;
+  wire [              23:0] prs_lut_sp_row;
+  wire [               2:0] prs_lut_sp_token;
+  wire                      prs_lut_sp_end;
+  wire                      prs_lut_cv_ready;
 
   // DEQUANTIZE SIGNALS
-  wire                  prs_dq_tc_ready;
-  wire                  prs_dq_sc_ready;
-  wire                  prs_dq_credit;
-  wire                  prs_dq_aw_valid;
-  wire [    ADDR_W-1:0] prs_dq_aw_addr;
-  wire [           7:0] prs_dq_aw_len;
-  wire                  prs_dq_w_valid;
-  wire [         511:0] prs_dq_w_data;
-  wire [          63:0] prs_dq_w_strb;
-  wire                  prs_dq_w_last;
-  wire                  prs_dq_st_valid;
-  wire                  prs_dq_st_slot;
-  wire [           7:0] prs_dq_st_code;
-  wire [    ADDR_W-1:0] prs_dq_st_loc;
-  wire                  prs_dq_idle;
+  wire                      prs_dq_tc_ready;
+  wire                      prs_dq_sc_ready;
+  wire                      prs_dq_credit;
+  wire                      prs_dq_aw_valid;
+  wire [        ADDR_W-1:0] prs_dq_aw_addr;
+  wire [               7:0] prs_dq_aw_len;
+  wire                      prs_dq_w_valid;
+  wire [             511:0] prs_dq_w_data;
+  wire [              63:0] prs_dq_w_strb;
+  wire                      prs_dq_w_last;
+  wire                      prs_dq_st_valid;
+  wire                      prs_dq_st_slot;
+  wire [               7:0] prs_dq_st_code;
+  wire [        ADDR_W-1:0] prs_dq_st_loc;
+  wire                      prs_dq_idle;
 
   // CORRECTION SIGNALS
-  wire                  prs_cor_tc_ready;
-  wire                  prs_cor_of_ready;
-  wire                  prs_cor_rs_ready;
-  wire                  prs_cor_cv_valid;
-  wire [     3*ACC_W-1:0] prs_cor_cv_data;
+  wire                      prs_cor_tc_ready;
+  wire                      prs_cor_of_ready;
+  wire                      prs_cor_rs_ready;
+  wire                      prs_cor_cv_valid;
+  wire [       3*ACC_W-1:0] prs_cor_cv_data;
 
   // SEQUENCER AND REGISTERS
   prs_seq #(
