@@ -516,3 +516,16 @@ use the same columns.
        decoder selects per-packing constants.
      - every top-level run (the checker stops the simulator at time zero
        when a constant is wrong), the decoder testbench
+   * - CR-33
+     - A register read waited while a whole write was held, and a held write
+       waits for its response channel, so a manager that keeps ``BREADY``
+       low until its read returns, as AXI allows, would have stalled both
+       channels for good.
+     - medium
+     - A read waits only in the cycle a write is applied. A read of a
+       register whose write is still held behind ``BREADY`` returns the
+       value before that write (interface specification, "Registers meeting in
+       one cycle").
+     - ``test_register_read_while_b_held`` (top level, both widths),
+       ``a_write_first`` and ``a_read_not_behind_b`` in the register
+       checker

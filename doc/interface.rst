@@ -646,6 +646,9 @@ Registers meeting in one cycle
 
 - A register read and a register write arriving together are served write
   first, so the read returns the new value.
+- A read never waits for ``BREADY``. While a write's response is held by a
+  low ``BREADY``, the next write stays unapplied and a read of its register
+  returns the value before it.
 - A hardware set and a software clear of the same IRQ_STATUS bit in one
   cycle leave the bit set.
 - A RING_HEAD write is seen by the sequencer by the time its write response

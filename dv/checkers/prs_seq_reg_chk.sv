@@ -72,9 +72,15 @@ module prs_seq_reg_chk (
       s_axil_arvalid && s_axil_arready
   )));
 
-  // A read waits while a whole write is held.
+  // A read waits only for a write applied in the same cycle
   a_write_first :
-  assert property (@(posedge clk) disable iff (!rst_n) (aw_full && w_full) |-> !rd_fire);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (aw_full && w_full && (!s_axil_bvalid || s_axil_bready)) |-> !rd_fire);
+
+  a_read_not_behind_b :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ar_full && (!s_axil_rvalid || s_axil_rready) &&
+      !(aw_full && w_full && (!s_axil_bvalid || s_axil_bready))) |-> rd_fire);
 
   // RING INDICES
   a_head_in_ring :

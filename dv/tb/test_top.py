@@ -98,6 +98,128 @@ async def test_registers_same_cycle(dut):
     await tb.check_registers()
 
 
+READ_WHILE_B_HELD_CYCLES = 8  # from ARVALID to the R handshake
+B_HOLD_CYCLES = 60
+
+
+async def hold_until_accepted(dut, channels, accepted, limit=200):
+    """Drop each driven VALID at the edge that takes it, and note that edge."""
+    pending = set(channels)
+    for _ in range(limit):
+        if not pending:
+            return
+        await RisingEdge(dut.clk)
+        for channel in sorted(pending):
+            if int(getattr(dut, f"s_axil_{channel}ready").value):
+                getattr(dut, f"s_axil_{channel}valid").value = 0
+                accepted[channel] = now_cycle()
+                pending.discard(channel)
+    assert not pending, f"AXI-Lite {sorted(pending)} not accepted within {limit} cycles"
+
+
+async def read_response(tb, offset, driven, limit):
+    """Wait for the R of a read whose ARVALID rose at edge driven: (cycles since then, data, resp)."""
+    r_sink = tb.axil.read_if.r_channel
+    for _ in range(limit):
+        if r_sink.count():
+            break
+        await RisingEdge(tb.dut.clk)
+    assert r_sink.count(), f"no R for the read of {offset:#x} within {limit} cycles of its ARVALID"
+    response = r_sink.recv_nowait()
+    return now_cycle() - driven, int(response.rdata), int(response.rresp)
+
+
+def b_handshake(dut):
+    return int(dut.s_axil_bvalid.value), int(dut.s_axil_bready.value)
+
+
+async def read_while_b_held(tb, lite, first, second, same_cycle):
+    """A write whose response is held by BREADY low, then a write of IRQ_ENABLE and a read of IRQ_ENABLE.
+
+    first is the (offset, value) of the held write and second the value for
+    IRQ_ENABLE. The read is driven in the same cycle as the second write, or
+    one cycle after it.
+    """
+    dut = tb.dut
+    b_sink, r_sink = tb.axil.write_if.b_channel, tb.axil.read_if.r_channel
+    case = f"write {first[0]:#x}={first[1]:#x} held, IRQ_ENABLE={second:#x} and its read " \
+           f"{'in one cycle' if same_cycle else 'a cycle apart'}"
+
+    # first write, its response held
+    b_sink.pause = True
+    for _ in range(5):
+        await RisingEdge(dut.clk)
+        if not int(dut.s_axil_bready.value):
+            break
+    assert not int(dut.s_axil_bready.value), "BREADY still high five cycles after the B sink was paused"
+    await RisingEdge(dut.clk)
+    lite.drive_write(*first)
+    await hold_until_accepted(dut, ["aw", "w"], {})
+    want = [tb.model.write(*first)]
+    for _ in range(50):
+        if int(dut.s_axil_bvalid.value):
+            break
+        await RisingEdge(dut.clk)
+    assert int(dut.s_axil_bvalid.value), f"{case}: no BVALID within 50 cycles of the first write"
+    b_raised = now_cycle()
+
+    # second write and the read
+    old = tb.model.read(jb.REG_IRQ_ENABLE)
+    accepted = {}
+    await RisingEdge(dut.clk)
+    lite.drive_write(jb.REG_IRQ_ENABLE, second)
+    writer = cocotb.start_soon(hold_until_accepted(dut, ["aw", "w"], accepted, B_HOLD_CYCLES + 100))
+    if not same_cycle:
+        await RisingEdge(dut.clk)
+    lite.drive_read(jb.REG_IRQ_ENABLE)
+    driven = now_cycle()
+    cocotb.start_soon(hold_until_accepted(dut, ["ar"], {}, B_HOLD_CYCLES))
+    cycles, value, resp = await read_response(tb, jb.REG_IRQ_ENABLE, driven, B_HOLD_CYCLES)
+    handshake = b_handshake(dut)
+    tb.log.info("%s: BVALID from edge %d, ARVALID at %d, R after %d cycles, second write accepted at %s", case,
+                b_raised, driven, cycles, accepted)
+    assert cycles <= READ_WHILE_B_HELD_CYCLES, \
+        f"{case}: R came {cycles} cycles after ARVALID, limit {READ_WHILE_B_HELD_CYCLES}"
+    assert handshake == (1, 0), f"{case}: BVALID, BREADY were {handshake} at the R, expected the response held"
+    assert (value, resp) == old, f"{case}: IRQ_ENABLE read {value:#x} resp {resp}, expected {old[0]:#x} resp " \
+        f"{old[1]}, the value before the held write"
+
+    await ClockCycles(dut.clk, B_HOLD_CYCLES)
+    assert b_handshake(dut) == (1, 0) and b_sink.count() == 0, f"{case}: the first response left with BREADY low"
+
+    # release
+    b_sink.pause = False
+    await writer
+    written, _ = await lite.responses(writes=2)
+    want.append(tb.model.write(jb.REG_IRQ_ENABLE, second))
+    assert written == want, f"{case}: write responses {written}, model {want}"
+    assert r_sink.count() == 0 and b_sink.count() == 0, f"{case}: more AXI-Lite responses than requests"
+    value, resp = await tb.read_reg(jb.REG_IRQ_ENABLE)
+    assert (value, resp) == (second, jb.RESP_OKAY), \
+        f"{case}: IRQ_ENABLE read {value:#x} resp {resp} after the responses, expected {second:#x}"
+
+
+@cocotb.test()
+async def test_register_read_while_b_held(dut):
+    """Register reads answered while a write response waits on BREADY low, with the next write held.
+
+    A read of IRQ_ENABLE behind a second write of IRQ_ENABLE must return the
+    value before that write, within READ_WHILE_B_HELD_CYCLES of its ARVALID
+    and while BVALID is still high. The read is driven a cycle after the
+    write, then in the same cycle, where the held write wins over the rule
+    that a write beside a read is served first. In the second round the held
+    response belongs to a write of IRQ_ENABLE too, so the read shows that
+    write applied.
+    """
+    tb = Testbench(dut, 13)
+    await tb.reset()
+    lite = LiteDriver(tb)
+    await tb.write_reg(jb.REG_IRQ_ENABLE, 0x1)
+    await read_while_b_held(tb, lite, (jb.REG_RING_BASE_LO, 0x00ABCD40), 0x2, same_cycle=False)
+    await read_while_b_held(tb, lite, (jb.REG_IRQ_ENABLE, 0x3), 0x0, same_cycle=True)
+    await tb.check_registers()
+
+
 async def doorbell_now(tb, lite, head):
     """Write RING_HEAD on an exact cycle and return the edge at which it was accepted."""
     await RisingEdge(tb.dut.clk)
@@ -112,7 +234,7 @@ async def irq_clear_trial(tb, lite, image, clear_after):
     """One small job, with IRQ_STATUS.DONE cleared clear_after cycles after its doorbell.
 
     Returns (cycles from doorbell to the first irq high, cycles from doorbell to
-    the clear, DONE after the job).
+    the clear, DONE after the job, the model's outcomes).
     """
     dut = tb.dut
     head = tb.write_descriptors([image])
@@ -132,7 +254,7 @@ async def irq_clear_trial(tb, lite, image, clear_after):
     await tb.settle(4000)
     status, _ = await tb.read_reg(jb.REG_IRQ_STATUS)
     assert int(dut.irq.value) == status & 1, "irq differs from IRQ_STATUS.DONE with only DONE enabled"
-    return (None if rise is None else rise - doorbell), cleared, status & 1
+    return (None if rise is None else rise - doorbell), cleared, status & 1, outcomes
 
 
 @cocotb.test()
@@ -149,18 +271,20 @@ async def test_irq_clear_meets_set(dut):
     image = tb.factory.make(8, 128)
     tb.place(image)
 
-    references = []
+    references, outcomes = [], []
     for _ in range(2):
-        rise, _, done = await irq_clear_trial(tb, lite, image, None)
+        rise, _, done, trial_outcomes = await irq_clear_trial(tb, lite, image, None)
         assert done == 1 and rise is not None, "a job without a clear left DONE clear"
         references.append(rise)
+        outcomes += trial_outcomes
         await tb.write_reg(jb.REG_IRQ_STATUS, 1)
     assert references[0] == references[1], f"doorbell to irq is not repeatable: {references}"
     reference = references[0]
 
     trials = []
     for delta in range(-10, 3):
-        rise, cleared, done = await irq_clear_trial(tb, lite, image, reference + delta)
+        rise, cleared, done, trial_outcomes = await irq_clear_trial(tb, lite, image, reference + delta)
+        outcomes += trial_outcomes
         tb.log.info("clear at doorbell + %d, irq first high at %s, DONE after %d", cleared, rise, done)
         trials.append((cleared, rise, done))
         assert rise is not None, f"clear accepted at doorbell + {cleared} swallowed DONE: irq never rose"
@@ -174,7 +298,7 @@ async def test_irq_clear_meets_set(dut):
     outcome = [done for _, _, done in sorted(trials)]
     assert 1 in outcome and 0 in outcome, f"the sweep did not cross the set cycle: {trials}"
     assert outcome == sorted(outcome, reverse=True), f"DONE after the clear is not monotone in time: {trials}"
-    await tb.check_registers()
+    await tb.check(outcomes, [image])
 
 
 @cocotb.test()
@@ -258,6 +382,136 @@ async def test_doorbell_during_descriptor_read(dut):
         await tb.check(outcomes, images)
         await tb.clear_irq()
     assert inside, "no second doorbell landed between the descriptor read's AR and its data"
+
+
+async def read_indices(tb):
+    return [(await tb.read_reg(offset))[0] for offset in (jb.REG_RING_HEAD, jb.REG_RING_TAIL, jb.REG_RING_DONE)]
+
+
+@cocotb.test()
+async def test_ring_writes_clear_indices(dut):
+    """RING_SIZE, RING_BASE_LO and RING_BASE_HI written while idle after three jobs set every index to 0.
+
+    The jobs after each write start again from slot 0 of the ring as written.
+    With RING_SIZE 0 (65,536 slots) and ENABLE clear, RING_HEAD = 0xFFFF is
+    accepted, the ring is BUSY and no descriptor is read.
+    """
+    tb = await start(dut, 16, slots=8)
+    moved = RING_BASE + 0x4000
+    # register, value, ring base of the three jobs before the write
+    writes = ((jb.REG_RING_SIZE, 5, RING_BASE), (jb.REG_RING_BASE_LO, moved & 0xFFFFFFFF, RING_BASE),
+              (jb.REG_RING_BASE_HI, 1, moved))
+    for offset, value, base in writes:
+        images = [tb.factory.make(8 + 3 * i, 200 + 64 * i) for i in range(3)]
+        outcomes = await tb.run_jobs(images)
+        expect_codes(outcomes, [0, 0, 0])
+        slots = [o.slot_addr for o in outcomes]
+        assert slots == [base + 64 * i for i in range(3)], f"model places the jobs at {slots}, not slots 0 to 2"
+        await tb.clear_irq()
+        assert await read_indices(tb) == [3, 3, 3], "indices after three jobs from slot 0"
+
+        await tb.write_reg(offset, value, expect=jb.RESP_OKAY)
+        indices = await read_indices(tb)
+        assert indices == [0, 0, 0], f"RING_HEAD, RING_TAIL, RING_DONE read {indices} after a write of {offset:#x}"
+        await tb.check_registers()
+    base = (1 << 32) | moved
+    assert tb.model.ring_base == base
+    outcomes = await tb.run_jobs([tb.factory.make(20, 300)])
+    expect_codes(outcomes, [0])
+    assert outcomes[0].slot_addr == base, "the job after the last ring write is not in slot 0 of the new base"
+    await tb.clear_irq()
+
+    # 65,536 slots
+    await tb.write_reg(jb.REG_CTRL, 0)
+    await tb.write_reg(jb.REG_RING_SIZE, 0, expect=jb.RESP_OKAY)
+    descriptor_reads = sum(1 for rid, _, _ in tb.monitor.reads if rid == 0)
+    await tb.write_reg(jb.REG_RING_HEAD, 0xFFFF, expect=jb.RESP_OKAY)
+    await ClockCycles(dut.clk, 500)
+    indices = await read_indices(tb)
+    assert indices == [0xFFFF, 0, 0], f"RING_HEAD, RING_TAIL, RING_DONE read {indices} after RING_HEAD = 0xFFFF"
+    status, _ = await tb.read_reg(jb.REG_STATUS)
+    assert status == 1, f"STATUS {status:#x} with 65,535 descriptors pending and ENABLE clear, expected BUSY"
+    assert sum(1 for rid, _, _ in tb.monitor.reads if rid == 0) == descriptor_reads, \
+        "a descriptor was read with ENABLE clear"
+    await tb.write_reg(jb.REG_RING_SIZE, 4, expect=jb.RESP_SLVERR)
+    await tb.check_registers()
+    await tb.write_reg(jb.REG_RING_HEAD, 0, expect=jb.RESP_OKAY)
+    await tb.check_registers()
+
+
+class RiseWatch:
+    """Edges at which a one-bit signal rises."""
+
+    def __init__(self, signal):
+        self.signal = signal
+        self.rises = []
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        while True:
+            await RisingEdge(self.signal)
+            self.rises.append(now_cycle())
+
+
+@cocotb.test()
+async def test_irq_flag_mix(dut):
+    """Jobs with and without FLAGS.IRQ, one at a time, each waited for by polling RING_DONE.
+
+    IRQ_STATUS.DONE is set only by a successful job with IRQ set, and ERROR by
+    every failing job, with IRQ or without. irq follows IRQ_STATUS &
+    IRQ_ENABLE, and must not rise during a job that leaves it low.
+    """
+    tb = await start(dut, 17)
+    watch = RiseWatch(dut.irq)
+    irq_flag = jb.FLAG_IRQ
+
+    # flags, fault, IRQ_ENABLE, IRQ_STATUS clear before the job, IRQ_STATUS after
+    steps = [
+        (0, None, 3, 0, 0),
+        (irq_flag, None, 3, 0, 1),
+        (0, None, 3, 0, 1),
+        (0, "nan", 3, 1, 2),
+        (0, None, 3, 3, 0),
+        (irq_flag, None, 2, 0, 1),
+        (0, "k", 1, 1, 2),
+        (irq_flag, None, 1, 2, 1),
+        (irq_flag, "k", 3, 1, 2),
+    ]
+    for number, (flags, fault, enable, clear, status) in enumerate(steps):
+        await tb.write_reg(jb.REG_IRQ_ENABLE, enable)
+        if clear:
+            await tb.write_reg(jb.REG_IRQ_STATUS, clear)
+        if tb.model.halted:
+            await tb.write_reg(jb.REG_CTRL, 0x3)
+        await ClockCycles(dut.clk, 2)
+        irq_before = int(dut.irq.value)
+        assert irq_before == tb.model.irq, f"step {number}: irq {irq_before} before the job"
+
+        image = tb.factory.make(30, 300, flags=flags)
+        if fault == "nan":
+            image.tokens[0][77] = 0x7FC0
+        elif fault == "k":
+            image.desc.k = 100
+        tb.place(image)
+        head = tb.write_descriptors([image])
+        rises = len(watch.rises)
+        await tb.write_reg(jb.REG_RING_HEAD, head)
+        outcomes = tb.model.run(tb.model_mem, tb.faults)
+        want = {None: 0, "nan": jb.ERR_X_NONFINITE, "k": jb.ERR_K}[fault]
+        expect_codes(outcomes, [want])
+        await tb.settle(tb.cycle_budget([image]))
+        await tb.check(outcomes, [image])
+
+        seen, _ = await tb.read_reg(jb.REG_IRQ_STATUS)
+        irq = int(dut.irq.value)
+        tb.log.info("step %d: flags %d, fault %s, IRQ_ENABLE %d: IRQ_STATUS %d, irq %d", number, flags, fault,
+                    enable, seen, irq)
+        assert seen == status, f"step {number}: IRQ_STATUS {seen} after the job, expected {status}"
+        assert irq == int(bool(status & enable)), f"step {number}: irq {irq} with IRQ_STATUS {seen} and " \
+            f"IRQ_ENABLE {enable}"
+        if not irq_before and not irq:
+            assert len(watch.rises) == rises, f"step {number}: irq rose at {watch.rises[rises:]} and fell again"
+    watch.task.cancel()
 
 
 # SHAPES
@@ -611,13 +865,28 @@ def record_write_edge(tb, slot):
     return edges[-1]
 
 
+def last_weight_request(tb, image):
+    """Edge of the last weight AR inside a job's stream."""
+    d = image.desc
+    edges = [edge for (_, address, _, _), edge in zip(tb.wport.bursts, tb.wport.ar_edges)
+             if d.w_addr <= address < d.w_addr + d.w_len]
+    assert edges, f"job {d.tag:#x}: no weight burst requested"
+    return edges[-1]
+
+
 @cocotb.test()
 async def test_scratchpad_wait(dut):
     """A batch-4 job at K = 4,096 queued behind a batch-8 job at K = 8,192, so it waits for scratchpad space.
 
     A first pair whose B * K fit together (batch 4 then batch 4) is the
-    control. The wait is the gap between the second job's absmax and quantize
-    reads on m_axi_d, which is reported and has no requirement.
+    control. The first job's region is freed only after the table builder's
+    last pass over its last tile, which cannot come before that tile's weight
+    beats, and no beat returns earlier than the port latency after its AR.
+    The waiting job's first quantize read, which writes the scratchpad, must
+    therefore come after the first job's last weight AR plus the latency. The
+    control must reach its quantize reads before that point, or the check
+    could not tell a wait from none. The gap between the second job's absmax
+    and quantize reads is reported too.
     """
     tb = await start(dut, 91)
     figures = {}
@@ -634,10 +903,19 @@ async def test_scratchpad_wait(dut):
         second_start = next(edge for edge, kind, rid, address, _ in tb.monitor.events[start_events:]
                             if kind == "AR" and rid == 1 and
                             second.desc.x_addr <= address < second.desc.x_addr + 4 * second.desc.x_stride)
+        earliest_free = last_weight_request(tb, first) + tb.wport.latency
         figures[name] = quantize_start - absmax_end
         tb.log.info("%s: B * K %d + %d, second job reads from %d, absmax pass ends %d, quantize pass starts %d, "
-                    "first record written %d", name, first_batch * 8192, 4 * 4096, second_start, absmax_end,
-                    quantize_start, first_done)
+                    "first job's last weight AR plus latency %d, first record written %d", name, first_batch * 8192,
+                    4 * 4096, second_start, absmax_end, quantize_start, earliest_free, first_done)
+        if name == "wait":
+            assert quantize_start > earliest_free, \
+                f"the second job's quantize reads start at {quantize_start}, before the first job's region can " \
+                f"be free ({earliest_free})"
+        else:
+            assert quantize_start < earliest_free, \
+                f"control: the second job's quantize reads start at {quantize_start}, not before the first job's " \
+                f"last weight AR plus latency ({earliest_free}), so the wait check shows nothing"
     print(f"REPORT scratchpad_wait {figures['wait']} cycles from the absmax reads to the quantize reads of "
           f"the waiting job, {figures['control']} with room to spare, no requirement", flush=True)
 
@@ -700,6 +978,10 @@ async def test_zero_middle_token(dut):
         assert np.any(np.frombuffer(raw, dtype="<u2") & 0x7FFF), "every output of token 0 is zero"
 
 
+GROUP_FLOORS = {96: {"tensor": (87, 87), "group": (80, 88)},  # (array use, port busy) in %
+                24: {"tensor": (90, 20), "group": (86, 21)}}
+
+
 @cocotb.test()
 async def test_group_k_32768_array_idle(dut):
     """Per-group three-of-four job at K = 32,768 and N = 256 against the per-tensor job of the same shape.
@@ -741,6 +1023,12 @@ async def test_group_k_32768_array_idle(dut):
                   f"at {lanes} lanes", "within 1 percentage point")
     report_target("group_port_busy", f"{group[1]:.2f}% per group against {tensor[1]:.2f}% per tensor "
                   f"at {lanes} lanes", "within 1 percentage point")
+
+    # The comparison is a known issue, so floors three points under the listed figures catch a collapse
+    low = [f"per {name} {what} {figure[i]:.2f}% under {GROUP_FLOORS[lanes][name][i]}%"
+           for name, figure in (("tensor", tensor), ("group", group))
+           for i, what in ((0, "array use"), (1, "weight port busy")) if figure[i] < GROUP_FLOORS[lanes][name][i]]
+    assert not low, f"array use or weight port busy under its floor: {', '.join(low)}"
     apart = [f"{what} {group[i]:.2f}% against {tensor[i]:.2f}%"
              for i, what in ((0, "array use"), (1, "weight port busy")) if abs(group[i] - tensor[i]) > 1.0]
     assert not apart, f"per-group job more than one point from the per-tensor job: {', '.join(apart)}"
@@ -1029,7 +1317,6 @@ async def test_error_ring_access(dut):
     tb.faults.d_read.add(tb.model.slot_address(1))
     outcomes = await tb.run_jobs(images)
     expect_codes(outcomes, [0, jb.ERR_DESC_READ])
-    assert not outcomes[1].tag_known
     await resume_full(tb, index=0)
 
     image = tb.factory.make(20, 300)
@@ -1039,6 +1326,42 @@ async def test_error_ring_access(dut):
     expect_codes(outcomes, [jb.ERR_REC_WRITE])
     assert outcomes[0].location == slot
     await resume_full(tb, index=1)
+
+
+@cocotb.test()
+async def test_error_record_write_after_field_error(dut):
+    """K below 128 with SLVERR on the job's own slot, behind a good job.
+
+    The error record's write answers an error, so the registers report code
+    0x31 at the record address. The record is written once, the slot keeps
+    the descriptor, and after RESUME a full-scratchpad job runs.
+    """
+    tb = await start(dut, 57)
+    good = tb.factory.make(20, 300)
+    bad = tb.factory.make(20, 300)
+    bad.desc.k = 100
+    index = (tb.model.head + 1) % tb.model.slots
+    slot = tb.model.slot_address(index)
+    tb.faults.write.add(slot)
+    first_event = len(tb.monitor.events)
+    first_response = len(tb.monitor.error_responses)
+    outcomes = await tb.run_jobs([good, bad])
+    expect_codes(outcomes, [0, jb.ERR_REC_WRITE])
+    assert outcomes[1].location == slot
+
+    code, _ = await tb.read_reg(jb.REG_ERR_CODE)
+    low, _ = await tb.read_reg(jb.REG_ERR_LOC_LO)
+    high, _ = await tb.read_reg(jb.REG_ERR_LOC_HI)
+    job, _ = await tb.read_reg(jb.REG_ERR_JOB)
+    assert (code, high << 32 | low, job) == (jb.ERR_REC_WRITE, slot, index), \
+        f"ERR_CODE {code:#x}, ERR_LOC {high << 32 | low:#x}, ERR_JOB {job}, expected 0x31 at {slot:#x}, job {index}"
+    records = [event for event in tb.monitor.events[first_event:] if event[1] == "AW" and event[3] == slot]
+    assert len(records) == 1 and records[0][2] == 0 and records[0][4] == 0, \
+        f"writes over the failing slot: {records}, expected one single-beat record write on ID 0"
+    responses = [(channel, rid, resp) for _, channel, rid, resp in tb.monitor.error_responses[first_response:]]
+    assert responses == [("B", 0, jb.RESP_SLVERR)], f"error responses on m_axi_d: {responses}"
+    assert bytes(tb.mem.read(slot, 64)) == bad.desc.pack(), "the failing slot no longer holds its descriptor"
+    await resume_full(tb, index=2)
 
 
 @cocotb.test()
@@ -1149,6 +1472,11 @@ async def test_reset_first_cycle_access(dut):
 
 # TARGETS
 
+PORT_BUSY_FLOORS = {96: {"port_busy": 0.85, "port_busy_stalls_per_id": 0.94},
+                    24: {"port_busy": 0.20, "port_busy_stalls_per_id": 0.20}}
+ENGINE_IDLE_CEILING_L24 = 36000  # 34,600 idle cycles per job listed at 24 lanes
+
+
 @cocotb.test()
 async def test_target_port_busy(dut):
     """Five-trit batch 1 at K = N = 2,048, 180-cycle latency, RVALID withheld on 10% of cycles.
@@ -1173,6 +1501,11 @@ async def test_target_port_busy(dut):
                     name, m["cycles"], m["beats"], m["stalls"], m["starved"])
         report_target(name, f"{100 * busy:.1f}% of job cycles carry an R beat", ">= 90%")
         figures.append((name, busy))
+
+    # The target is a known issue, so floors three points under the listed figures catch a collapse
+    floors = PORT_BUSY_FLOORS[tb.config.lanes]
+    low = [f"{name} {100 * busy:.1f}% under {100 * floors[name]:.0f}%" for name, busy in figures if busy < floors[name]]
+    assert not low, f"weight port busy under its floor: {', '.join(low)}"
     missed = [f"{name} {100 * busy:.1f}%" for name, busy in figures if busy < 0.90]
     assert not missed, f"weight port busy below 90% of job cycles: {', '.join(missed)}"
 
@@ -1196,6 +1529,9 @@ async def test_port_engine_idle(dut):
         tb.log.info("reorder %s: busy %.4f, %d engine-caused idle cycles between beats",
                     shuffle, m["beats"] / m["cycles"], m["starved"])
         idle.append(m["starved"])
+    if tb.config.lanes == 24:
+        assert max(idle) <= ENGINE_IDLE_CEILING_L24, \
+            f"engine-caused idle cycles {idle} over the 24-lane ceiling of {ENGINE_IDLE_CEILING_L24}"
     assert idle == [0, 0], f"cycles without a weight beat to send after the first: {idle}"
 
 

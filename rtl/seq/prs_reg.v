@@ -89,11 +89,12 @@ module prs_reg #(
   wire        ar_take = s_axil_arvalid && s_axil_arready;
 
   // A write has arrived once its address and data are both held. A held read
-  // waits while a whole write is held, so a read and a write arriving together
-  // are served write first and the read returns the new value.
+  // waits only in the cycle a write is applied, so a read and a write arriving
+  // together are served write first. A read never waits on BREADY, because AXI
+  // lets a manager hold BREADY low until its read returns.
   wire        wr_held = aw_full && w_full;
   wire        wr_fire = wr_held && (!s_axil_bvalid || s_axil_bready);
-  wire        rd_fire = ar_full && !wr_held && (!s_axil_rvalid || s_axil_rready);
+  wire        rd_fire = ar_full && !wr_fire && (!s_axil_rvalid || s_axil_rready);
 
   wire        aw_full_next = aw_take || (aw_full && !wr_fire);
   wire        w_full_next = w_take || (w_full && !wr_fire);
