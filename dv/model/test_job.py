@@ -264,6 +264,70 @@ def test_record_write_error_leaves_descriptor():
     assert engine.irq_status == 2
 
 
+@pytest.mark.parametrize("fault", ["descriptor field", "descriptor read", "output write"])
+def test_record_write_error_replaces_any_code(fault):
+    factory, mem, image = single_job(n=300, flags=0)
+    d = image.desc
+    faults = jb.Faults()
+    if fault == "descriptor field":
+        d.k = 100
+    elif fault == "output write":
+        faults.write.add(d.y_addr + 512)
+    engine = ring(mem, [image], factory)
+    slot = engine.slot_address(0)
+    if fault == "descriptor read":
+        faults.d_read.add(slot)
+    faults.write.add(slot)
+    engine.write(jb.REG_RING_HEAD, 1)
+    outcome = engine.run(mem, faults)[0]
+    assert (outcome.code, outcome.location) == (jb.ERR_REC_WRITE, slot)
+    assert outcome.record is None and mem.read(slot, 64) == d.pack()
+    assert engine.read(jb.REG_ERR_CODE)[0] == jb.ERR_REC_WRITE
+    assert engine.read(jb.REG_ERR_LOC_LO)[0] == slot & 0xFFFFFFFF
+    assert engine.read(jb.REG_ERR_LOC_HI)[0] == slot >> 32
+    assert engine.read(jb.REG_STATUS)[0] == 2 and engine.irq_status == 2
+
+
+def test_ring_writes_clear_indices():
+    rng = np.random.default_rng(10)
+    factory = bd.JobFactory(rng)
+    mem = jb.ModelMemory()
+    images = [factory.make(8, 256) for _ in range(3)]
+    for image in images:
+        factory.place(mem, image)
+    engine = ring(mem, images, factory, size=8)
+    for offset, value in ((jb.REG_RING_SIZE, 8), (jb.REG_RING_BASE_LO, factory.layout.ring & 0xFFFFFFFF),
+                          (jb.REG_RING_BASE_HI, factory.layout.ring >> 32)):
+        for i, image in enumerate(images):
+            mem.write(engine.slot_address(i), image.desc.pack())
+        engine.write(jb.REG_RING_HEAD, 3)
+        assert [o.code for o in engine.run(mem)] == [0, 0, 0]
+        assert engine.head == engine.tail == engine.done == 3
+        assert engine.write(offset, value) == jb.RESP_OKAY
+        assert (engine.head, engine.tail, engine.done) == (0, 0, 0)
+    assert engine.write(jb.REG_RING_SIZE, 0) == jb.RESP_OKAY
+    assert engine.write(jb.REG_RING_HEAD, 0xFFFF) == jb.RESP_OKAY
+    assert engine.read(jb.REG_STATUS)[0] == 1
+
+
+def test_done_only_for_jobs_with_irq():
+    rng = np.random.default_rng(11)
+    factory = bd.JobFactory(rng)
+    mem = jb.ModelMemory()
+    images = [factory.make(8, 256, flags=flags) for flags in (0, jb.FLAG_IRQ, 0)]
+    images[2].desc.packing = 5
+    for image in images:
+        factory.place(mem, image)
+    engine = ring(mem, images, factory)
+    engine.write(jb.REG_RING_HEAD, 1)
+    assert [o.code for o in engine.run(mem)] == [0] and engine.irq_status == 0 and not engine.irq
+    engine.write(jb.REG_RING_HEAD, 2)
+    assert [o.code for o in engine.run(mem)] == [0] and engine.irq_status == 1 and engine.irq
+    engine.write(jb.REG_IRQ_STATUS, 1)
+    engine.write(jb.REG_RING_HEAD, 3)
+    assert [o.code for o in engine.run(mem)] == [jb.ERR_PACKING] and engine.irq_status == 2
+
+
 def test_halt_and_resume():
     rng = np.random.default_rng(9)
     factory = bd.JobFactory(rng)

@@ -92,8 +92,53 @@ def pause_generator(rng, fraction):
         yield bool(rng.random() < fraction)
 
 
+class WriteBurst:
+    """One m_axi_d write burst: its AW, its W beats and its response, by edge number."""
+
+    __slots__ = ("edge", "epoch", "rid", "address", "length", "w_edge", "strobes", "b_edge", "bresp")
+
+    def __init__(self, edge, epoch, rid, address, length):
+        self.edge = edge
+        self.epoch = epoch
+        self.rid = rid
+        self.address = address
+        self.length = length
+        self.w_edge = None      # last W beat
+        self.strobes = None     # W strobes, kept for record bursts only
+        self.b_edge = None
+        self.bresp = None
+
+
+class ReadBurst:
+    __slots__ = ("edge", "epoch", "rid", "address", "length", "r_edge")
+
+    def __init__(self, edge, epoch, rid, address, length):
+        self.edge = edge
+        self.epoch = epoch
+        self.rid = rid
+        self.address = address
+        self.length = length
+        self.r_edge = None      # last R beat
+
+
+RECORD_ID = 0
+ALL_STROBES = (1 << BEAT) - 1
+IRQ_ENABLE_OFFSET = 0x044
+RING_DONE_OFFSET = 0x034
+RING_SETUP_OFFSETS = (0x020, 0x024, 0x028)
+
+
+class MonitorError(AssertionError):
+    pass
+
+
 class DataPortMonitor:
-    """Records m_axi_d bursts and checks the rules the engine must keep."""
+    """Records m_axi_d bursts, their W beats and responses, irq and the register accesses the ordering checks need.
+
+    Edges are counted from the start of the run. An epoch starts at every
+    reset, and bursts still open at a reset are dropped. A broken port rule
+    raises in this task, which fails the test at once.
+    """
 
     def __init__(self, dut):
         self.dut = dut
@@ -102,42 +147,140 @@ class DataPortMonitor:
         self.reads = []
         self.events = []  # (edge, "AR" or "AW", id, address, len)
         self.error_responses = []  # (edge, "R" or "B", id, resp)
+        self.write_bursts = []
+        self.read_bursts = []
+        self.irq_rises = []  # (edge, epoch)
+        self.lite_writes = []  # (edge, epoch, offset) of AW handshakes on s_axil
+        self.done_reads = []  # (edge, epoch, RING_DONE value)
+        self.epoch = 0
+        self.epoch_edges = [0]  # first edge of each epoch
+        self.in_reset = False
+        self._clear_open()
         self.task = cocotb.start_soon(self._run())
+
+    def _clear_open(self):
+        self.waiting_w = collections.deque()   # bursts whose AW came before their data
+        self.early_w = collections.deque()     # W bursts that came before their AW
+        self.beats = []
+        self.waiting_b = {0: collections.deque(), 1: collections.deque()}
+        self.waiting_r = {0: collections.deque(), 1: collections.deque()}
+        self.lite_reads = collections.deque()
+        self.irq_level = 0
+
+    def _violate(self, text):
+        self.violations.append(text)
+        raise MonitorError(f"data port monitor: {text}")
 
     def _check(self, kind, rid, address, length, size, burst):
         last = address + BEAT * (length + 1) - 1
         if size != 6 or burst != 1:
-            self.violations.append(f"{kind} {address:#x}: size {size} burst {burst}")
+            self._violate(f"{kind} {address:#x}: size {size} burst {burst}")
         if address % BEAT:
-            self.violations.append(f"{kind} {address:#x}: not beat aligned")
+            self._violate(f"{kind} {address:#x}: not beat aligned")
         if address >> 12 != last >> 12:
-            self.violations.append(f"{kind} {address:#x} len {length}: crosses a 4 KiB boundary")
+            self._violate(f"{kind} {address:#x} len {length}: crosses a 4 KiB boundary")
+        if kind == "AW" and rid == RECORD_ID and length:
+            self._violate(f"record AW {address:#x} len {length}: a record is one beat")
+
+    def _join(self, burst, beats):
+        """Pair a burst with its W beats, which follow AW order."""
+        edge = now_cycle()
+        if len(beats) != burst.length + 1:
+            self._violate(f"edge {edge}: AW {burst.address:#x} len {burst.length} has {len(beats)} W beats")
+        burst.w_edge = beats[-1][0]
+        if burst.rid == RECORD_ID:
+            burst.strobes = [strobe for _, strobe in beats]
+            partial = [i for i, strobe in enumerate(burst.strobes) if strobe != ALL_STROBES]
+            if partial:
+                strobe = burst.strobes[partial[0]]
+                self._violate(f"record write {burst.address:#x} beat {partial[0]}: strobes {strobe:#018x}, "
+                              "a record beat has every strobe set")
 
     async def _run(self):
         dut = self.dut
         clock_edge = RisingEdge(dut.clk)
         rst_n = dut.rst_n
         awvalid, arvalid, rvalid, bvalid = dut.m_axi_d_awvalid, dut.m_axi_d_arvalid, dut.m_axi_d_rvalid, dut.m_axi_d_bvalid
+        wvalid, irq = dut.m_axi_d_wvalid, dut.irq
+        lite_awvalid, lite_arvalid, lite_rvalid = dut.s_axil_awvalid, dut.s_axil_arvalid, dut.s_axil_rvalid
         while True:
             await clock_edge
             if not int(rst_n.value):
+                if not self.in_reset:
+                    self.in_reset = True
+                    self.epoch += 1
+                    self._clear_open()
                 continue
+            if self.in_reset:
+                self.in_reset = False
+                self.epoch_edges.append(now_cycle())
+            edge = now_cycle()
+
+            # DATA PORT
             if int(awvalid.value) and int(dut.m_axi_d_awready.value):
                 entry = (int(dut.m_axi_d_awid.value), int(dut.m_axi_d_awaddr.value), int(dut.m_axi_d_awlen.value))
-                self._check("AW", *entry, int(dut.m_axi_d_awsize.value), int(dut.m_axi_d_awburst.value))
                 self.writes.append(entry)
-                self.events.append((now_cycle(), "AW") + entry)
+                self.events.append((edge, "AW") + entry)
+                burst = WriteBurst(edge, self.epoch, *entry)
+                self.write_bursts.append(burst)
+                self.waiting_b[burst.rid].append(burst)
+                self._check("AW", *entry, int(dut.m_axi_d_awsize.value), int(dut.m_axi_d_awburst.value))
+                if self.early_w:
+                    self._join(burst, self.early_w.popleft())
+                else:
+                    self.waiting_w.append(burst)
+            if int(wvalid.value) and int(dut.m_axi_d_wready.value):
+                self.beats.append((edge, int(dut.m_axi_d_wstrb.value)))
+                if int(dut.m_axi_d_wlast.value):
+                    beats, self.beats = self.beats, []
+                    if self.waiting_w:
+                        self._join(self.waiting_w.popleft(), beats)
+                    else:
+                        self.early_w.append(beats)
             if int(arvalid.value) and int(dut.m_axi_d_arready.value):
                 entry = (int(dut.m_axi_d_arid.value), int(dut.m_axi_d_araddr.value), int(dut.m_axi_d_arlen.value))
-                self._check("AR", *entry, int(dut.m_axi_d_arsize.value), int(dut.m_axi_d_arburst.value))
                 self.reads.append(entry)
-                self.events.append((now_cycle(), "AR") + entry)
-            if int(rvalid.value) and int(dut.m_axi_d_rready.value) and int(dut.m_axi_d_rresp.value):
-                self.error_responses.append((now_cycle(), "R", int(dut.m_axi_d_rid.value),
-                                             int(dut.m_axi_d_rresp.value)))
-            if int(bvalid.value) and int(dut.m_axi_d_bready.value) and int(dut.m_axi_d_bresp.value):
-                self.error_responses.append((now_cycle(), "B", int(dut.m_axi_d_bid.value),
-                                             int(dut.m_axi_d_bresp.value)))
+                self.events.append((edge, "AR") + entry)
+                burst = ReadBurst(edge, self.epoch, *entry)
+                self.read_bursts.append(burst)
+                self.waiting_r[burst.rid].append(burst)
+                self._check("AR", *entry, int(dut.m_axi_d_arsize.value), int(dut.m_axi_d_arburst.value))
+            if int(rvalid.value) and int(dut.m_axi_d_rready.value):
+                rid = int(dut.m_axi_d_rid.value)
+                resp = int(dut.m_axi_d_rresp.value)
+                if resp:
+                    self.error_responses.append((edge, "R", rid, resp))
+                if int(dut.m_axi_d_rlast.value):
+                    if not self.waiting_r[rid]:
+                        self._violate(f"edge {edge}: RLAST on ID {rid} with no read outstanding")
+                    self.waiting_r[rid].popleft().r_edge = edge
+            if int(bvalid.value) and int(dut.m_axi_d_bready.value):
+                rid = int(dut.m_axi_d_bid.value)
+                resp = int(dut.m_axi_d_bresp.value)
+                if resp:
+                    self.error_responses.append((edge, "B", rid, resp))
+                if not self.waiting_b[rid]:
+                    self._violate(f"edge {edge}: write response on ID {rid} with no write outstanding")
+                burst = self.waiting_b[rid].popleft()
+                if burst.w_edge is None:
+                    self._violate(f"edge {edge}: write response for AW {burst.address:#x} before its last W beat")
+                burst.b_edge = edge
+                burst.bresp = resp
+
+            # INTERRUPT
+            level = int(irq.value)
+            if level and not self.irq_level:
+                self.irq_rises.append((edge, self.epoch))
+            self.irq_level = level
+
+            # REGISTERS
+            if int(lite_awvalid.value) and int(dut.s_axil_awready.value):
+                self.lite_writes.append((edge, self.epoch, int(dut.s_axil_awaddr.value) & ~3))
+            if int(lite_arvalid.value) and int(dut.s_axil_arready.value):
+                self.lite_reads.append(int(dut.s_axil_araddr.value) & ~3)
+            if int(lite_rvalid.value) and int(dut.s_axil_rready.value) and self.lite_reads:
+                if self.lite_reads.popleft() == RING_DONE_OFFSET:
+                    self.done_reads.append((edge, self.epoch, int(dut.s_axil_rdata.value) & 0xFFFF))
 
 
 class ResponseDelay:
@@ -254,6 +397,8 @@ class Testbench:
         self.factory = bd.JobFactory(self.rng, config=self.config)
         self.regions = {"w": [], "x": [], "y": [], "slot": []}
         self.measured = None
+        self.order_state = {"epoch": None}
+        self.order_matched = {}  # id of a checked outcome: (outcome, its record burst)
 
         # Reset falls after time 0 and before the first clock edge, and the
         # synchronizer output is set high first, so every asynchronous reset
@@ -336,17 +481,28 @@ class Testbench:
     # REGISTERS
 
     async def write_reg(self, offset, value, strobe=0xF, expect=None):
-        """Write a register on the block and in the model, and compare responses."""
+        """Write a register on the block and in the model, and compare responses.
+
+        A strobe that is not one run of byte lanes is driven on the ports
+        directly, because the AXI-Lite master derives its strobes from the
+        address and length.
+        """
         data = value.to_bytes(4, "little")
         lanes = [i for i in range(4) if strobe >> i & 1]
-        start, stop = lanes[0], lanes[-1] + 1
-        assert lanes == list(range(start, stop)), "strobe must be one run of lanes"
-        response = await with_timeout(self.axil.write(offset + start, data[start:stop]),
-                                      REG_CYCLES * CLOCK_NS, "ns")
+        if lanes and lanes == list(range(lanes[0], lanes[-1] + 1)):
+            start, stop = lanes[0], lanes[-1] + 1
+            response = await with_timeout(self.axil.write(offset + start, data[start:stop]),
+                                          REG_CYCLES * CLOCK_NS, "ns")
+            resp = int(response.resp)
+        else:
+            lite = LiteDriver(self)
+            await RisingEdge(self.dut.clk)
+            lite.drive_write(offset, value, strobe)
+            resp = (await lite.finish(write=True, limit=REG_CYCLES))["write"]
         want = self.model.write(offset, value, strobe)
         if expect is not None:
             assert want == expect, f"model answers {want} to write {offset:#x}"
-        assert int(response.resp) == want, f"write {offset:#x}={value:#x}: resp {int(response.resp)}, model {want}"
+        assert resp == want, f"write {offset:#x}={value:#x} strobe {strobe:#06b}: resp {resp}, model {want}"
         return want
 
     async def read_reg(self, offset):
@@ -466,12 +622,12 @@ class Testbench:
         await ClockCycles(self.dut.clk, 20)
 
     async def check(self, outcomes, images):
-        self.check_protocol()
+        self.check_protocol(outcomes)
         self.check_memory(outcomes)
         self.check_reference(outcomes, images)
         await self.check_registers()
 
-    def check_protocol(self):
+    def check_protocol(self, outcomes=()):
         violations = self.wport.violations + self.monitor.violations
         for rid, address, length, _ in self.wport.bursts:
             if not self.inside("w", address, length):
@@ -484,7 +640,211 @@ class Testbench:
             kind = "slot" if rid == 0 else "y"
             if not self.inside(kind, address, length):
                 violations.append(f"data AW id {rid} {address:#x} len {length} outside its regions")
+        violations += self.check_completion_order(outcomes)
         assert not violations, "protocol: " + "; ".join(violations[:5])
+
+    # COMPLETION ORDER
+
+    def check_completion_order(self, outcomes):
+        """The ordering rules of the interface specification for output writes, records, RING_DONE and irq.
+
+        Records are matched to the model's jobs in ring order, one each, from
+        the last check on within the current reset epoch. A record counts as
+        issued at the first of its AW and W handshakes. An output burst is
+        placed in a job and row block by its addresses, and a burst that
+        touches the outputs of more than one job of the check is left out.
+        """
+        monitor = self.monitor
+        epoch = monitor.epoch
+        if self.order_state["epoch"] != epoch:
+            self.order_state = {"epoch": epoch, "cursor": 0, "mark": monitor.epoch_edges[-1], "quiet": set()}
+        state = self.order_state
+        violations = []
+        records = [b for b in monitor.write_bursts if b.epoch == epoch and b.rid == RECORD_ID]
+        fresh = [o for o in outcomes if id(o) not in self.order_matched]
+        pending = records[state["cursor"]:]
+        if len(pending) != len(fresh):
+            violations.append(f"{len(pending)} record writes since the last check for {len(fresh)} jobs "
+                              f"(slots {[hex(b.address) for b in pending[:6]]})")
+        window = [b for b in monitor.write_bursts if b.epoch == epoch and b.edge > state["mark"]]
+        outputs = [b for b in window if b.rid == 1]
+        reads = [b for b in monitor.read_bursts if b.epoch == epoch]
+        weights = [(number, edge) for number, edge in enumerate(self.wport.ar_edges)
+                   if edge >= monitor.epoch_edges[-1]]
+        placed = self.place_outputs(fresh, outputs)
+        violations += self.check_block_order(fresh, placed)
+
+        for position, (outcome, record) in enumerate(zip(fresh, pending)):
+            self.order_matched[id(outcome)] = (outcome, record)
+            if outcome.code == jb.ERR_NONE and not outcome.irq_done:
+                state["quiet"].add(id(record))
+            job = f"job {outcome.index}"
+            if record.address != outcome.slot_addr:
+                violations.append(f"record at {record.address:#x} where ring order puts {job} at "
+                                  f"{outcome.slot_addr:#x}")
+            if record.w_edge is None:
+                violations.append(f"{job}: record AW at edge {record.edge} never sent its beat")
+                continue
+            issued = min(record.edge, record.w_edge)
+            mine = [b for b, where in placed.items() if where[0] == position]
+            late = [b for b in mine if b.b_edge is None or b.b_edge >= issued]
+            if late:
+                b = late[0]
+                violations.append(f"{job}: record issued at edge {issued} before the response of output "
+                                  f"AW {b.address:#x} (AW edge {b.edge}, B edge {b.b_edge})")
+            if outcome.code not in (jb.ERR_NONE, jb.ERR_REC_WRITE):
+                violations += self.check_drained(job, issued, outputs, reads, weights)
+        state["cursor"] += len(fresh)
+
+        violations += self.check_done_reads(state)
+        violations += self.check_irq_causes(records, state)
+        state["mark"] = now_cycle()
+        return violations
+
+    def place_outputs(self, outcomes, outputs):
+        """Map each output burst that touches one job's outputs only to (job position, first and last row block)."""
+        mask = self.config.addr_mask
+        spans = []
+        for position, outcome in enumerate(outcomes):
+            d = outcome.desc
+            if d is None:
+                continue
+            for t in range(d.batch):
+                spans.append((position, (d.y_addr + t * d.y_stride) & mask, 2 * d.n))
+        placed = {}
+        for burst in outputs:
+            end = burst.address + BEAT * (burst.length + 1)
+            hits = [(position, max(burst.address, start) - start, min(end, start + size) - start - 1)
+                    for position, start, size in spans if start < end and burst.address < start + size]
+            if len({position for position, _, _ in hits}) != 1:
+                continue
+            first = min(low for _, low, _ in hits) // 2 // st.TILE_ROWS
+            last = max(high for _, _, high in hits) // 2 // st.TILE_ROWS
+            placed[burst] = (hits[0][0], first, last)
+        return placed
+
+    def check_block_order(self, outcomes, placed):
+        """Output bursts of a row block follow every response of the blocks before it, in this job and earlier ones.
+
+        A burst of a failing job past the blocks the model wrote or left open
+        was written past the first error.
+        """
+        violations = []
+        for burst, (position, first, last) in placed.items():
+            outcome = outcomes[position]
+            job = f"job {outcome.index}"
+            if first != last:
+                violations.append(f"{job}: output AW {burst.address:#x} len {burst.length} at edge {burst.edge} "
+                                  f"spans row blocks {first} and {last}")
+            if outcome.code != jb.ERR_NONE:
+                allowed = {b.block for b in outcome.blocks}
+                if outcome.failed_block is not None:
+                    allowed.add(outcome.failed_block.block)
+                if last not in allowed:
+                    violations.append(f"{job}: output AW {burst.address:#x} at edge {burst.edge} writes row block "
+                                      f"{last}, past the first error (code {outcome.code:#04x})")
+
+        # latest response of every earlier row block, in job and block order
+        groups = collections.defaultdict(list)
+        for burst, (position, first, _) in placed.items():
+            groups[(position, first)].append(burst)
+        latest = None
+        for key in sorted(groups):
+            bursts = groups[key]
+            if latest is not None:
+                early = [b for b in bursts if latest[0] is None or latest[0] >= b.edge]
+                if early:
+                    b, (response, answered) = early[0], latest
+                    position, first = key
+                    violations.append(f"job {outcomes[position].index}: output AW {b.address:#x} of row block "
+                                      f"{first} at edge {b.edge} before the response of AW {answered.address:#x} "
+                                      f"of job {outcomes[placed[answered][0]].index} row block "
+                                      f"{placed[answered][1]} (B edge {response})")
+            for b in bursts:
+                if latest is None or (latest[0] is not None and (b.b_edge is None or b.b_edge > latest[0])):
+                    latest = (b.b_edge, b)
+        return violations
+
+    def check_drained(self, job, written, outputs, reads, weights):
+        """An error record is issued only once every transaction the engine issued before it has finished."""
+        violations = []
+        open_writes = [b for b in outputs if b.edge < written and (b.b_edge is None or b.b_edge >= written)]
+        open_reads = [b for b in reads if b.edge < written and (b.r_edge is None or b.r_edge >= written)]
+        open_bursts = [number for number, edge in weights
+                       if edge < written and self.wport.last_beat_edges.get(number, written) >= written]
+        if open_writes:
+            b = open_writes[0]
+            violations.append(f"{job}: error record issued at edge {written} with output AW {b.address:#x} unanswered")
+        if open_reads:
+            b = open_reads[0]
+            violations.append(f"{job}: error record issued at edge {written} with data AR id {b.rid} {b.address:#x} "
+                              "not finished")
+        if open_bursts:
+            _, address, length, _ = self.wport.bursts[open_bursts[0]]
+            violations.append(f"{job}: error record issued at edge {written} with {len(open_bursts)} weight bursts "
+                              f"not finished, first {address:#x} len {length}")
+        return violations
+
+    def check_done_reads(self, state):
+        """Each value RING_DONE reads past a slot needs that slot's record written first.
+
+        The record must follow the slot's last descriptor read, so a record
+        of an earlier pass round the ring does not count. After a write to
+        the ring setup registers a read of 0 is no step.
+        """
+        monitor = self.monitor
+        epoch = state["epoch"]
+        violations = []
+        setups = [edge for edge, e, offset in monitor.lite_writes if e == epoch and offset in RING_SETUP_OFFSETS]
+        previous_edge, previous = monitor.epoch_edges[-1], 0
+        for edge, e, value in monitor.done_reads:
+            if e != epoch:
+                continue
+            # a setup write sets RING_DONE to 0, unless it answered SLVERR and changed nothing
+            before = {previous}
+            if any(previous_edge < setup < edge for setup in setups):
+                before.add(0)
+            previous_edge, previous = edge, value
+            if edge <= state["mark"] or value in before:
+                continue
+            slot = self.model.slot_address((value - 1) % self.model.slots)
+            fetched = [b.edge for b in monitor.read_bursts
+                       if b.epoch == epoch and b.rid == 0 and b.address == slot and b.edge < edge]
+            since = fetched[-1] if fetched else monitor.epoch_edges[-1]
+            written = [b.w_edge for b in monitor.write_bursts
+                       if b.epoch == epoch and b.rid == RECORD_ID and b.address == slot
+                       and b.w_edge is not None and since < b.w_edge < edge]
+            if not written:
+                violations.append(f"RING_DONE read {value} at edge {edge} before the record of slot {slot:#x} "
+                                  f"was written (descriptor read at edge {since})")
+        return violations
+
+    def check_irq_causes(self, records, state):
+        """Every rise of irq follows a record's write response since the rise before.
+
+        Responses of records whose job sets no IRQ_STATUS bit do not count.
+        An IRQ_ENABLE write since the rise before also counts once any such
+        response has come, because only records set IRQ_STATUS bits.
+        """
+        monitor = self.monitor
+        epoch = state["epoch"]
+        responses = sorted(b.b_edge for b in records if b.b_edge is not None and id(b) not in state["quiet"])
+        enables = [edge for edge, e, offset in monitor.lite_writes if e == epoch and offset == IRQ_ENABLE_OFFSET]
+        violations = []
+        previous = monitor.epoch_edges[-1] - 1
+        for edge, e in monitor.irq_rises:
+            if e != epoch:
+                continue
+            caused = any(previous <= response < edge for response in responses) or (
+                any(previous <= enable < edge for enable in enables) and responses and responses[0] < edge)
+            if edge > state["mark"] and not caused:
+                before = [b for b in records if b.w_edge is not None and b.w_edge < edge]
+                last = before[-1] if before else None
+                detail = (f", last record {last.address:#x} written at edge {last.w_edge}, response at edge "
+                          f"{last.b_edge}") if last else ""
+                violations.append(f"irq rose at edge {edge} with no record response since edge {previous}{detail}")
+            previous = edge
+        return violations
 
     def inside(self, kind, address, length):
         end = address + BEAT * (length + 1)
@@ -500,9 +860,6 @@ class Testbench:
                     new = bits.to_bytes(2, "little")
                     for i in range(2):
                         loose.setdefault(address + i, set()).add(new[i])
-            if not outcome.tag_known:
-                for i in range(4, 8):
-                    loose[outcome.slot_addr + i] = None
         return loose
 
     def check_memory(self, outcomes):
@@ -517,8 +874,7 @@ class Testbench:
             for i in range(4096):
                 if seen[i] == want[i]:
                     continue
-                allowed = loose.get(base + i, ())
-                if allowed is None or seen[i] in allowed:
+                if seen[i] in loose.get(base + i, ()):
                     continue
                 mismatches.append((base + i, seen[i], want[i]))
         if mismatches:
@@ -552,8 +908,7 @@ class Testbench:
             if outcome.desc is None or not outcome.blocks:
                 continue
             image = by_index.get(outcome.desc.tag)
-            if image is None:
-                continue
+            assert image is not None, f"job {outcome.index}: tag {outcome.desc.tag:#x} is in none of the images checked"
             weights = image.weights
             rows = sum(b.rows for b in outcome.blocks)
             d = outcome.desc

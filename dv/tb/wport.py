@@ -87,6 +87,7 @@ class WeightPort:
         self.error_beats = []
         self.error_bursts = []
         self.ar_edges = []
+        self.last_beat_edges = {}  # burst number: edge of its last beat
         self.reordered = 0      # bursts whose first beat left before an older burst had finished
         self.interleaved = 0    # beats sent while another burst was part way through
         self.last_beat_edge = None
@@ -141,15 +142,19 @@ class WeightPort:
     def outstanding(self):
         return sum(len(q) for q in self.queues.values())
 
+    def _violate(self, text):
+        self.violations.append(text)
+        raise AssertionError(f"weight port: {text}")
+
     def _check_ar(self, address, length, size, burst):
         first = address
         last = address + BEAT * (length + 1) - 1
         if size != 6 or burst != 1:
-            self.violations.append(f"AR {address:#x}: size {size} burst {burst}")
+            self._violate(f"AR {address:#x}: size {size} burst {burst}")
         if address % BEAT:
-            self.violations.append(f"AR {address:#x}: not beat aligned")
+            self._violate(f"AR {address:#x}: not beat aligned")
         if first >> 10 != last >> 10:
-            self.violations.append(f"AR {address:#x} len {length}: crosses a 1 KiB boundary")
+            self._violate(f"AR {address:#x} len {length}: crosses a 1 KiB boundary")
 
     def _note_order(self, burst):
         others = [b for q in self.queues.values() for b in q if b is not burst]
@@ -216,7 +221,7 @@ class WeightPort:
 
             ready = int(rready.value)
             if not ready and self.outstanding():
-                self.violations.append(f"cycle {self.cycle}: RREADY low with reads outstanding")
+                self._violate(f"cycle {self.cycle}: RREADY low with reads outstanding")
             transferred = self.current is not None and self.driven[rvalid] and ready
             if transferred:
                 burst = self.current
@@ -226,6 +231,7 @@ class WeightPort:
                 self.last_beat_edge = edge_number()
                 if burst.sent > burst.length:
                     self.queues[burst.rid].popleft()
+                    self.last_beat_edges[burst.number] = self.last_beat_edge
                 self.current = None
             self._count(transferred, self.last_stalled, self.last_starved)
 

@@ -460,7 +460,8 @@ def _write_block(mem, d, config, result):
 
 
 def _finish(mem, outcome, tag, faults):
-    if outcome.code == ERR_NONE and outcome.slot_addr in faults.write:
+    # a faulted record write replaces any outcome, an error record's included
+    if outcome.slot_addr in faults.write:
         outcome.code, outcome.location = ERR_REC_WRITE, outcome.slot_addr
         outcome.irq_done = False
     if outcome.code != ERR_REC_WRITE:
