@@ -12,6 +12,15 @@ cover the whole memory image, the completion records, every register and the
 interrupt line. Runs start from random initial state with the bound checkers
 of ``dv/checkers`` enabled, on fixed seeds.
 
+Every test also checks the order of the data port's handshakes. Output bursts
+of a row block must follow every write response of the earlier row blocks,
+a completion record must follow its job's output responses, and records must
+come in ring order. An error record must wait until every outstanding
+transaction has finished. A RING_DONE value needs its record written, and
+each rise of irq needs a record response. A burst that touches the outputs
+of two jobs is left to the memory compare, and the RING_DONE check looks
+only at the slot before the value read.
+
 Unit testbenches (``dv/unit``) exist for the weight fetch, the decoder, the
 activation unit, the table builder, the array, the correction unit and
 dequantize, and each runs at both widths. The sequencer is tested at the top
@@ -57,7 +66,9 @@ Test plan
        idle cycles in a per-group job), ``test_scratchpad_odd_then_full``,
        ``test_scratchpad_exact_fill`` and ``test_scratchpad_odd_sweep`` (a
        job's last word next to a live job's first word, see "Scratchpad
-       boundaries")
+       boundaries"), ``test_fence_response_latency`` (a FENCE job on an
+       earlier job's outputs, with every write response held 200 cycles),
+       ``test_ring_writes_clear_indices``
    * - Activations
      - ``test_activation_corners``, ``test_activation_directed``,
        ``test_quantize_buffer_full`` (quantize reads outstanding past the room
@@ -70,7 +81,9 @@ Test plan
    * - Registers
      - ``test_registers``, ``test_registers_same_cycle``,
        ``test_irq_clear_meets_set``, ``test_resume_not_halted``,
-       ``test_doorbell_during_descriptor_read``, ``test_error_ring_access``
+       ``test_doorbell_during_descriptor_read``, ``test_error_ring_access``,
+       ``test_register_gapped_strobes``, ``test_register_read_while_b_held``,
+       ``test_irq_flag_mix``
    * - Errors
      - ``test_error_illegal_code``, ``test_error_descriptor_field``,
        ``test_error_weight_slverr``, ``test_error_stream_length``,
@@ -78,7 +91,7 @@ Test plan
        ``test_error_abort_frees_scratchpad``,
        ``test_error_write_then_next_job``, ``test_error_last_tile_held``,
        ``test_error_write_holds_next_block``, ``test_error_first_in_order``,
-       and in ``test_errors.py`` every descriptor code
+       ``test_error_record_write_after_field_error``, and in ``test_errors.py`` every descriptor code
        (``test_error_fields_a`` to ``_c``) with values just past each limit,
        values whose set bits lie above a narrower field (BATCH 0x11, N
        0x8000_0001, K 0x0001_0080), reserved fields with only bit 0, bit 31
