@@ -62,7 +62,7 @@ module prs_gated_fifo_chk #(
     write_expected = read_sel;
     for (step = 0; step < DEPTH; step = step + 1) begin
       if (step < count) begin
-        write_expected = (write_expected << 1) | (write_expected >> (DEPTH - 1));
+        write_expected = DEPTH'({write_expected, write_expected} >> (DEPTH - 1));
       end
     end
   end

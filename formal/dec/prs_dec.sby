@@ -27,11 +27,11 @@ deep: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-d96: read_slang -D PRS_FORMAL -G LANES=96 --top prs_dec_formal -I rtl/include -I formal/include rtl/common/prs_gated_reg.v rtl/dec/prs_dec_5t.v rtl/dec/prs_dec_unpack.v rtl/dec/prs_dec_meta.v rtl/dec/prs_dec_beat_buf.v prs_dec_gearbox_free.v rtl/dec/prs_dec.v prs_dec_formal.sv
-d24: read_slang -D PRS_FORMAL -G LANES=24 --top prs_dec_formal -I rtl/include -I formal/include rtl/common/prs_gated_reg.v rtl/dec/prs_dec_5t.v rtl/dec/prs_dec_unpack.v rtl/dec/prs_dec_meta.v rtl/dec/prs_dec_beat_buf.v prs_dec_gearbox_free.v rtl/dec/prs_dec.v prs_dec_formal.sv
-e24: read_slang -D PRS_FORMAL -G LANES=24 -G MAX_ROWS=1 --top prs_dec_formal -I rtl/include -I formal/include rtl/common/prs_gated_reg.v rtl/dec/prs_dec_5t.v rtl/dec/prs_dec_unpack.v rtl/dec/prs_dec_meta.v rtl/dec/prs_dec_beat_buf.v prs_dec_gearbox_free.v rtl/dec/prs_dec.v prs_dec_formal.sv
-c96: read_slang -D PRS_FORMAL -G LANES=96 -G TAGS=0 --top prs_dec_formal -I rtl/include -I formal/include rtl/common/prs_gated_reg.v rtl/dec/prs_dec_5t.v rtl/dec/prs_dec_unpack.v rtl/dec/prs_dec_meta.v rtl/dec/prs_dec_beat_buf.v prs_dec_gearbox_free.v rtl/dec/prs_dec.v prs_dec_formal.sv
-c24: read_slang -D PRS_FORMAL -G LANES=24 -G TAGS=0 --top prs_dec_formal -I rtl/include -I formal/include rtl/common/prs_gated_reg.v rtl/dec/prs_dec_5t.v rtl/dec/prs_dec_unpack.v rtl/dec/prs_dec_meta.v rtl/dec/prs_dec_beat_buf.v prs_dec_gearbox_free.v rtl/dec/prs_dec.v prs_dec_formal.sv
+d96: read_slang -D PRS_FORMAL -G LANES=96 --top prs_dec_formal -I rtl/include -I formal/include rtl/common/prs_gated_reg.v rtl/common/prs_gated_fifo.v rtl/dec/prs_dec_5t.v rtl/dec/prs_dec_unpack.v rtl/dec/prs_dec_meta.v prs_dec_gearbox_free.v rtl/dec/prs_dec.v prs_dec_formal.sv
+d24: read_slang -D PRS_FORMAL -G LANES=24 --top prs_dec_formal -I rtl/include -I formal/include rtl/common/prs_gated_reg.v rtl/common/prs_gated_fifo.v rtl/dec/prs_dec_5t.v rtl/dec/prs_dec_unpack.v rtl/dec/prs_dec_meta.v prs_dec_gearbox_free.v rtl/dec/prs_dec.v prs_dec_formal.sv
+e24: read_slang -D PRS_FORMAL -G LANES=24 -G MAX_ROWS=1 --top prs_dec_formal -I rtl/include -I formal/include rtl/common/prs_gated_reg.v rtl/common/prs_gated_fifo.v rtl/dec/prs_dec_5t.v rtl/dec/prs_dec_unpack.v rtl/dec/prs_dec_meta.v prs_dec_gearbox_free.v rtl/dec/prs_dec.v prs_dec_formal.sv
+c96: read_slang -D PRS_FORMAL -G LANES=96 -G TAGS=0 --top prs_dec_formal -I rtl/include -I formal/include rtl/common/prs_gated_reg.v rtl/common/prs_gated_fifo.v rtl/dec/prs_dec_5t.v rtl/dec/prs_dec_unpack.v rtl/dec/prs_dec_meta.v prs_dec_gearbox_free.v rtl/dec/prs_dec.v prs_dec_formal.sv
+c24: read_slang -D PRS_FORMAL -G LANES=24 -G TAGS=0 --top prs_dec_formal -I rtl/include -I formal/include rtl/common/prs_gated_reg.v rtl/common/prs_gated_fifo.v rtl/dec/prs_dec_5t.v rtl/dec/prs_dec_unpack.v rtl/dec/prs_dec_meta.v prs_dec_gearbox_free.v rtl/dec/prs_dec.v prs_dec_formal.sv
 prep -top prs_dec_formal
 flatten
 memory_map
@@ -43,10 +43,10 @@ setundef -anyseq
 rtl/include/prs_defs.vh ../../rtl/include/prs_defs.vh
 rtl/include/prs_cmd.vh ../../rtl/include/prs_cmd.vh
 rtl/common/prs_gated_reg.v ../../rtl/common/prs_gated_reg.v
+rtl/common/prs_gated_fifo.v ../../rtl/common/prs_gated_fifo.v
 rtl/dec/prs_dec_5t.v ../../rtl/dec/prs_dec_5t.v
 rtl/dec/prs_dec_unpack.v ../../rtl/dec/prs_dec_unpack.v
 rtl/dec/prs_dec_meta.v ../../rtl/dec/prs_dec_meta.v
-rtl/dec/prs_dec_beat_buf.v ../../rtl/dec/prs_dec_beat_buf.v
 rtl/dec/prs_dec.v ../../rtl/dec/prs_dec.v
 formal/include/prs_formal_track.svh ../include/prs_formal_track.svh
 prs_dec_gearbox_free.v

@@ -23,6 +23,19 @@ module prs_gated_fifo #(
   reg [DEPTH-1:0] write_sel;
   reg [DEPTH-1:0] read_sel;
 
+  wire [DEPTH-1:0] write_turned;
+  wire [DEPTH-1:0] read_turned;
+
+  generate
+    if (DEPTH == 1) begin : g_single
+      assign write_turned = write_sel;
+      assign read_turned  = read_sel;
+    end else begin : g_turn
+      assign write_turned = {write_sel[DEPTH-2:0], write_sel[DEPTH-1]};
+      assign read_turned  = {read_sel[DEPTH-2:0], read_sel[DEPTH-1]};
+    end
+  endgenerate
+
   wire [COUNT_W-1:0] count_next = count + {{(COUNT_W - 1) {1'b0}}, push}
       - {{(COUNT_W - 1) {1'b0}}, pop};
 
@@ -39,10 +52,10 @@ module prs_gated_fifo #(
       valid     <= 1'b0;
     end else begin
       if (push) begin
-        write_sel <= (write_sel << 1) | (write_sel >> (DEPTH - 1));
+        write_sel <= write_turned;
       end
       if (pop) begin
-        read_sel <= (read_sel << 1) | (read_sel >> (DEPTH - 1));
+        read_sel <= read_turned;
       end
       count <= count_next;
       valid <= (count_next != {COUNT_W{1'b0}});

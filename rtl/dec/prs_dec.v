@@ -165,31 +165,31 @@ module prs_dec #(
   wire [1:0] head_resp;  // bit 1 flags SLVERR and DECERR
   wire head_slot;  // checked against the tile in the checker
   /* verilator lint_on UNUSEDSIGNAL */
-  wire in_buf_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [1:0] in_count;  // checker tap
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [1:0] in_count;
 
   // Beats are taken only while a tile is current, so the first beats of a job
   // wait at the fetch for its tile command.
   wire wf_open = alive && (draining || (cur_valid && !stopped));
+  wire in_buf_ready = (in_count != 2'd2);
+  wire in_push = prs_wf_valid && wf_open && in_buf_ready;
 
   assign prs_dec_wf_ready = wf_open && in_buf_ready;
 
-  prs_dec_beat_buf #(
-      .DEPTH(2),
-      .WIDTH(PRS_BEAT_W + 4)
+  prs_gated_fifo #(
+      .WIDTH  (PRS_BEAT_W + 4),
+      .DEPTH  (2),
+      .COUNT_W(2),
+      .PRELOAD(1)
   ) u_in_buf (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (prs_seq_flush),
-      .in_valid (prs_wf_valid && wf_open),
-      .in_ready (in_buf_ready),
-      .in_data  ({prs_wf_slot, prs_wf_last, prs_wf_resp, prs_wf_data}),
-      .out_valid(head_valid),
-      .out_ready(head_pop),
-      .out_data ({head_slot, head_last, head_resp, head_data}),
-      .count    (in_count)
+      .push     (in_push),
+      .push_data({prs_wf_slot, prs_wf_last, prs_wf_resp, prs_wf_data}),
+      .pop      (head_pop),
+      .valid    (head_valid),
+      .count    (in_count),
+      .head     ({head_slot, head_last, head_resp, head_data})
   );
 
   // BEAT INPUT
@@ -514,58 +514,73 @@ module prs_dec #(
   end
 
   // METADATA OUTPUTS
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [1:0] sc_count;  // checker tap
+  localparam [1:0] META_FULL = META_DEPTH[1:0];
 
-  prs_dec_beat_buf #(
-      .DEPTH(META_DEPTH)
+  wire [1:0] sc_count;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] of_count;  // checker tap in build D
+  wire [1:0] rs_count;  // checker tap in build D
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign sc_in_ready = (sc_count != META_FULL);
+  wire sc_push = commit && (part == PART_SCALE) && sc_in_ready;
+
+  prs_gated_fifo #(
+      .WIDTH  (PRS_BEAT_W),
+      .DEPTH  (META_DEPTH),
+      .COUNT_W(2),
+      .PRELOAD(1)
   ) u_sc_buf (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (prs_seq_flush),
-      .in_valid (commit && (part == PART_SCALE)),
-      .in_ready (sc_in_ready),
-      .in_data  (head_data),
-      .out_valid(prs_dec_sc_valid),
-      .out_ready(prs_dq_sc_ready),
-      .out_data (prs_dec_sc_data),
-      .count    (sc_count)
+      .push     (sc_push),
+      .push_data(head_data),
+      .pop      (prs_dec_sc_valid && prs_dq_sc_ready),
+      .valid    (prs_dec_sc_valid),
+      .count    (sc_count),
+      .head     (prs_dec_sc_data)
   );
-
-  wire [1:0] of_count;  // checker tap
-  wire [1:0] rs_count;  // checker tap
-  /* verilator lint_on UNUSEDSIGNAL */
 
   generate
     if (BUILD_R != 0) begin : g_cor
-      prs_dec_beat_buf #(
-          .DEPTH(META_DEPTH)
+      assign of_in_ready = (of_count != META_FULL);
+      assign rs_in_ready = (rs_count != META_FULL);
+      wire of_push = commit && (part == PART_OFFSET) && of_in_ready;
+      wire rs_push = commit && (part == PART_RESID) && rs_in_ready;
+
+      prs_gated_fifo #(
+          .WIDTH  (PRS_BEAT_W),
+          .DEPTH  (META_DEPTH),
+          .COUNT_W(2),
+          .PRELOAD(1)
       ) u_of_buf (
           .clk      (clk),
           .rst_n    (rst_n),
           .clear    (prs_seq_flush),
-          .in_valid (commit && (part == PART_OFFSET)),
-          .in_ready (of_in_ready),
-          .in_data  (head_data),
-          .out_valid(prs_dec_of_valid),
-          .out_ready(prs_cor_of_ready),
-          .out_data (prs_dec_of_data),
-          .count    (of_count)
+          .push     (of_push),
+          .push_data(head_data),
+          .pop      (prs_dec_of_valid && prs_cor_of_ready),
+          .valid    (prs_dec_of_valid),
+          .count    (of_count),
+          .head     (prs_dec_of_data)
       );
 
-      prs_dec_beat_buf #(
-          .DEPTH(META_DEPTH)
+      prs_gated_fifo #(
+          .WIDTH  (PRS_BEAT_W),
+          .DEPTH  (META_DEPTH),
+          .COUNT_W(2),
+          .PRELOAD(1)
       ) u_rs_buf (
           .clk      (clk),
           .rst_n    (rst_n),
           .clear    (prs_seq_flush),
-          .in_valid (commit && (part == PART_RESID)),
-          .in_ready (rs_in_ready),
-          .in_data  (head_data),
-          .out_valid(prs_dec_rs_valid),
-          .out_ready(prs_cor_rs_ready),
-          .out_data (prs_dec_rs_data),
-          .count    (rs_count)
+          .push     (rs_push),
+          .push_data(head_data),
+          .pop      (prs_dec_rs_valid && prs_cor_rs_ready),
+          .valid    (prs_dec_rs_valid),
+          .count    (rs_count),
+          .head     (prs_dec_rs_data)
       );
     end else begin : g_no_cor
       assign of_in_ready = 1'b1;
