@@ -391,7 +391,7 @@ The queue keeps the shape (G, packing, rows) of up to two tiles. A tile's
 shape enters with its first weight sub-beat, and the first sub-beat of a
 third tile waits while two tiles are in the queue.
 
-The entries of the input and metadata buffers, the skid and the lane-row
+The entries of the input and metadata buffers (``prs_gated_fifo``), the skid and the lane-row
 sub-rows after the first are clocked through ``prs_clk_gate``. A free buffer
 entry or skid loads its input on every cycle, so its enable comes from
 registers only. A later sub-row is written only while no lane row is
