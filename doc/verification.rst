@@ -1873,7 +1873,10 @@ to PDR (``abc pdr`` through SymbiYosys), which finds the inductive invariant
 by itself. eqy's SAT strategy proves the other partitions. The setups are in
 ``dv/mutants/eqy``, and ``make -C dv/mutants prove`` repeats them (through
 ``dv/mutants/run.py --prove``). It proved the six rows then marked equivalent in 1,008 s, two at a time
-on the loaded machine described under Cost. A RAM is read as the ASAP7 macro, declared as
+on the loaded machine described under Cost. On the tree with the shared
+entry store and the table builder without its bank port it proved all seven
+rows in 528 s, two at a time beside two layout runs. The proofs are not part
+of ``make test``. A RAM is read as the ASAP7 macro, declared as
 a black box, so its contents stay out of the proof and eqy proves its inputs
 equal instead. As a check that the setup can fail, the M05 setup with the
 killed row M27 planted in ``prs_tbl_entries`` instead was run too, and eqy
