@@ -12,8 +12,8 @@ export TMPDIR ?= /tmp
 export OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
 export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 
-# Builds and widths checked by lint and elab. make test runs build D at both
-# widths and build R at 96 lanes (TEST_BUILDS below).
+# Builds and widths checked by lint and elab. make test also runs both builds
+# at both widths, every model but build D at 96 lanes on a test list below.
 BUILDS    ?= 0 1
 LANES_ALL ?= 96 24
 
@@ -162,7 +162,8 @@ top-r1-l96 top-r1-l96-full: model-r1-l96
 top-r1-l24 top-r1-l24-full: model-r1-l24
 
 # Random initial state: the reset tests again at four more seeds, each
-# changing the simulator's initial values and the test stimulus
+# changing the simulator's initial values and the RAM models' undefined read
+# data but not the stimulus
 SEED_TESTS := test_reset_first_cycle_access test_reset_mid_job test_reset_drain_sweep
 SEEDS      := 1 2 3 4
 $(foreach seed,$(SEEDS),$(eval $(call top_suite,top-r0-l96-seed$(seed),0,96,SEED_TESTS,\

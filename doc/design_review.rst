@@ -89,7 +89,7 @@ repository, or says that none does yet.
        every table flop.
      - medium
      - Table banks are clock-gated per lane and bank.
-     - ``make synth`` cell reports at LANES = 96 and LANES = 24 (``doc/synthesis.rst``). The 24-lane engine is 483,796 instances, far above the layout aim, so this finding is not closed.
+     - ``make synth`` cell reports at LANES = 96 and LANES = 24 (Synthesis and timing, Results). The last recorded 24-lane build D synthesis, on the tree before the registered room test, gave 211,710 instances, still far above the layout aim, so this finding is not closed.
    * - DR-11
      - A batch-1 job after a batch-8 job waited for a whole tile before its
        first pass.
@@ -159,7 +159,7 @@ use the same columns.
        unit runs of the decoder and the activation unit, which failed setup,
        now pass after their ready decisions were registered.
      - ``make synth LANES=24`` and ``make synth UNIT=<unit>`` (figures in
-       ``doc/synthesis.rst``). Not yet covered by a layout.
+       Synthesis and timing, Results). Not yet covered by a layout.
    * - CR-02
      - With responses reordered across IDs the port idled about 100 cycles
        per job, because beats of younger bursts waiting behind an older one
@@ -181,7 +181,7 @@ use the same columns.
        buffer full.
      - medium
      - The tests hold R responses until the sixteenth AR is accepted.
-     - ``test_error_weight_sixteen_in_flight``, ``test_error_weight_next_job_in_flight`` at both widths
+     - ``test_error_weight_sixteen_in_flight``, ``test_error_weight_next_job_in_flight``, at 96 lanes in CI and at 24 lanes only in ``make test-top-l24-full``, outside CI
    * - CR-05
      - The bound checkers were built with ``-Wno-fatal`` because several gave
        width warnings.
@@ -197,9 +197,10 @@ use the same columns.
        parallel, longest first. Compiler output is cached, and every
        testbench names its sources relative to its own folder, so the copies
        of the planted test bugs compile only the objects their change
-       touches. The run took 15.7 minutes on 8 cores and 62.4 minutes on
-       two, both still above their aims.
-     - ``.ci/run``, timed in ``README.md``
+       touches. On the tree of this fix the run took 15.7 minutes on 8
+       cores and 62.4 minutes on two, both still above their aims.
+     - ``.ci/run``, timed in the README under Running, which gives the
+       later measured times
    * - CR-07
      - The result check printed "40 passed, 0 failed" for a run in which two
        tests failed as listed known issues.
@@ -313,9 +314,12 @@ use the same columns.
      - low
      - One ``prs_gated_fifo`` of ``prs_gated_reg`` entries in
        ``rtl/common``, whose register is a flop with an enable under
-       ``PRS_FORMAL``, serves all three.
-     - the three unit testbenches with ``prs_gated_fifo_chk``, and the
-       weight fetch proof of ``make formal``
+       ``PRS_FORMAL``, serves all three, and later the decoder's buffers,
+       dequantize's scale beats and the array's correction queue as well.
+     - ``prs_gated_fifo_chk``, bound in the top-level suites and in the
+       unit testbenches of the weight fetch, the activation unit, the array,
+       the correction unit and dequantize, and the weight fetch proof of
+       ``make formal``
    * - CR-16
      - The weight fetch proof was bounded at depth 17, and a reorder slot is
        first reused at step 19, so slot reuse was never inside the proof.
@@ -349,9 +353,10 @@ use the same columns.
      - The test expects 16 at 96 lanes and 3 at 24 lanes, where room for a
        16-beat burst frees every 64 cycles, so the 180-cycle latency covers
        two younger bursts.
-     - ``test_error_weight_slverr``, with
+     - ``test_error_weight_slverr`` at both widths, with
        ``test_error_weight_sixteen_in_flight`` and
-       ``test_error_weight_next_job_in_flight`` at both widths
+       ``test_error_weight_next_job_in_flight`` at 96 lanes in CI and at 24
+       lanes only in ``make test-top-l24-full``, outside CI
    * - CR-19
      - Build R at 24 lanes ran only outside CI.
      - medium
@@ -387,8 +392,8 @@ use the same columns.
        sat in enable flops behind four indexed byte reads.
      - medium
      - The slices and chunk sums load on gated registers, and each read is
-       an AND-OR on one-hot chunk and byte lines. The unit is 54,418 cells
-       with the same setup slack.
+       an AND-OR on one-hot chunk and byte lines. The unit run gave 54,418
+       cells with the same setup slack on the tree of this fix.
      - ``make synth UNIT=cor BUILD_R=1`` at both widths, the correction
        testbench at both widths, and the build R suites
    * - CR-24
@@ -526,6 +531,7 @@ use the same columns.
        register whose write is still held behind ``BREADY`` returns the
        value before that write (interface specification, "Registers meeting in
        one cycle").
-     - ``test_register_read_while_b_held`` (top level, both widths),
+     - ``test_register_read_while_b_held`` (top level, 96 lanes in CI, no
+       24-lane run recorded),
        ``a_write_first`` and ``a_read_not_behind_b`` in the register
        checker

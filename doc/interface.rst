@@ -467,7 +467,7 @@ For each token:
 
 - Subnormal BF16 inputs (exponent field 0) count as zero, of either sign.
   NaN or infinity aborts the job.
-- absmax is the largest |x| over the token's K values.
+- absmax is the largest \|x\| over the token's K values.
 - If absmax is zero, every q is zero and the activation scale is zero.
 - Otherwise inv = RNE_24(127 / absmax), and for every value
   q = clamp(round_half_even(x * inv), -127, 127), where x * inv is the exact
@@ -480,7 +480,7 @@ Integer sums
 The decoded trits W[n][k] and the quantized activations give the exact
 integer A[t][n] = sum over k of W[n][k] * q[t][k], and for per-group scaling
 the exact partials P[t][n][g] over the elements of scale group g.
-|A| stays below 2^22 within the stated ranges.
+\|A\| stays below 2^22 within the stated ranges.
 
 Dequantization (build D)
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -524,7 +524,7 @@ The exact sums are fixed-point values with 9 fraction bits:
 - Per tensor, A is the same with the job's single offset.
 
 With AFFINE and RESIDUALS both clear, build R gives the same outputs as
-build D. Within the stated ranges |A| and |P_g| stay below 2^25, so a 40-bit
+build D. Within the stated ranges \|A\| and \|P_g\| stay below 2^25, so a 40-bit
 accumulator with 9 fraction bits cannot overflow.
 
 Dequantization (build R)
@@ -645,10 +645,10 @@ Registers meeting in one cycle
 ------------------------------
 
 - A register read and a register write arriving together are served write
-  first, so the read returns the new value.
-- A read never waits for ``BREADY``. While a write's response is held by a
-  low ``BREADY``, the next write stays unapplied and a read of its register
-  returns the value before it.
+  first, so the read returns the new value, unless the write waits behind an
+  earlier write's response held by a low ``BREADY``. A read never waits for
+  ``BREADY``, so such a write is served after the read, and the read returns
+  the value before it.
 - A hardware set and a software clear of the same IRQ_STATUS bit in one
   cycle leave the bit set.
 - A RING_HEAD write is seen by the sequencer by the time its write response

@@ -52,9 +52,11 @@ Units
      - floating-point scaling, output buffer, output writes
    * - Wrappers
      - ``rtl/common``
-     - ``prs_ram_sp``, ``prs_ram_sp_keep``, ``prs_clk_gate``,
+     - ``prs_ram_sp``, ``prs_ram_sp_keep``, ``prs_entry_store``,
+       ``prs_clk_gate``, ``prs_gated_reg``, ``prs_gated_fifo``,
        ``prs_sync_rst``, ``prs_fifo``
-     - RAM, RAM with a held read word, clock gate, reset synchronizer, FIFO
+     - RAM, RAM with a held read word, two-bank entry store, clock gate,
+       gated register, FIFO of gated registers, reset synchronizer, FIFO
 
 Every unit uses ``clk`` and the synchronized reset ``rst_n``. Signals leaving
 a unit carry the unit prefix (``prs_wf_valid``). Every stream is valid/ready
@@ -272,9 +274,11 @@ on its own gated clock, so the store has no enable muxes. The chunk sums load
 the same way. The four value reads of a row share one select of the pass's
 buffer, and each read then ANDs the bytes with one-hot lines decoded from its
 9-bit index and ORs the results. An index of 384 or more raises no line and
-reads zero. With this store ``make synth UNIT=cor BUILD_R=1`` gives the unit
+reads zero. With this store ``make synth UNIT=cor BUILD_R=1`` gave the unit
 54,418 cells at both widths (``LANES`` 24 and 96), of which ``prs_cor_slice``
-takes 26,914.
+took 26,914, measured before ``prs_ram_sp_keep`` and before the offset store
+became a ``prs_entry_store``. The 24-lane run on the tree with
+``prs_ram_sp_keep`` gave 53,632 cells.
 
 Correction entries. Entry j (bits ``ACC_W*j`` upward) is the correction of
 lane third j, a two's complement fixed-point value with 9 fraction bits:
@@ -391,8 +395,10 @@ The queue keeps the shape (G, packing, rows) of up to two tiles. A tile's
 shape enters with its first weight sub-beat, and the first sub-beat of a
 third tile waits while two tiles are in the queue.
 
-The entries of the input and metadata buffers (``prs_gated_fifo``), the skid and the lane-row
-sub-rows after the first are clocked through ``prs_clk_gate``. A free buffer
+The input and metadata buffers are ``prs_gated_fifo`` instances
+(``PRELOAD`` = 1), and the skid and the lane-row sub-rows after the first are
+``prs_gated_reg`` instances, so every one of them loads through
+``prs_clk_gate``. A free buffer
 entry or skid loads its input on every cycle, so its enable comes from
 registers only. A later sub-row is written only while no lane row is
 offered, so its enable does not depend on ``prs_lut_lr_ready``. The first
@@ -451,7 +457,9 @@ mux. Sums of four q, then of up to four such sums, then the group's sum and
 the running sum form the token sums, which land two cycles after the token's
 last group. Each token's sum is a ``prs_gated_reg`` of its own and has no
 reset. A sum is written before its token's count rises, which
-``a_tsum_before_count`` asserts, and no unit reads it before that count.
+``a_tsum_before_count`` asserts. The correction unit loads the sums of a
+pass when the pass starts (``mult0`` and ``mult1`` in ``prs_cor``), and no
+assertion checks that they were written by then.
 
 With 96 lanes, the q values of a beat go into a q buffer of 512 entries in
 two single-port banks, and the writer takes one entry per cycle. With 24
@@ -854,7 +862,7 @@ Accumulator bounds
 ------------------
 
 No sum in the datapath can overflow within the limits of the interface
-specification: K at most 32,768, |q| at most 127 (the quantizer never makes
+specification: K at most 32,768, \|q\| at most 127 (the quantizer never makes
 -128), trits in {-1, 0, +1}, offsets from -2 to +127/64, and up to four
 residuals of magnitude at most 448 per row and slice. A row of 32,768
 elements spans at most 86 slices. We write S for the largest token sum,

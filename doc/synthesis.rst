@@ -93,19 +93,19 @@ The whole engine, measured by ``make synth``:
      - Macros
      - Setup slack WC, BC
    * - LANES = 24, build D
-     - current
+     - before the registered room test
      - 211,710
      - 55,978
      - 29
      - +58.9 ps, +676.2 ps
    * - LANES = 24, build R
-     - current
+     - with ``prs_ram_sp_keep``, before the RTL changes after it
      - 276,821
      - 71,586
      - 34
      - +127.0 ps, +674.8 ps
    * - LANES = 96, build R
-     - current
+     - with ``prs_ram_sp_keep``, before the RTL changes after it
      - 531,877
      - 156,062
      - 34
@@ -117,7 +117,7 @@ The whole engine, measured by ``make synth``:
      - 34
      - -39.0 ps (fails), +674.8 ps
    * - LANES = 96, build D
-     - current, before the decoder's gated registers
+     - before the decoder's gated registers
      - 453,733
      - 132,711
      - 29
@@ -161,13 +161,14 @@ The whole engine, measured by ``make synth``:
 
 The 24-lane build R run failed setup at WC by 39.0 ps, from the decoder
 gearbox's tile shape pointer into the decoder's group counter (37 cells),
-and its array was 63,320 cells. On the current tree it passes with +127.0 ps,
+and its array was 63,320 cells. On the tree with ``prs_ram_sp_keep`` it
+passed with +127.0 ps,
 from the activation fetch's head flag into the absmax address (29 cells),
 and its units are the array 55,176 cells, the activation unit 47,043,
 dequantize 46,638, the sequencer 24,429, the decoder 23,871, the weight
 fetch 16,843 and the table builder 5,581, with the correction unit in the
-top level's 57,238. The decoder's worst path keeps +206.3 ps. The current
-96-lane build R run passes with +68.1 ps on the same activation path, and
+top level's 57,238. The decoder's worst path keeps +206.3 ps. The 96-lane
+build R run of that tree passed with +68.1 ps on the same activation path, and
 its units are the array 151,755 cells, dequantize 105,908, the activation
 unit 86,994, the decoder 85,211 (worst path +233.3 ps), the sequencer
 24,148, the weight fetch 16,921 and the table builder 5,589, with the
@@ -182,7 +183,7 @@ Cells per unit at 24 lanes, build D (instances, flops, macros):
    :header-rows: 1
 
    * - Unit
-     - Current tree
+     - Before the registered room test
      - Before the full tables
      - After the first pass
      - Before the units narrowed
@@ -232,18 +233,20 @@ Cells per unit at 24 lanes, build D (instances, flops, macros):
      - 233,535, 55,238, 27
      - 483,796, 81,630, 27
 
-Every unit of the current 24-lane engine is under the 60,000 cells a
-layout machine routes, the largest being the array at 52,929 with its full
-lookup tables (30,298 of them in the tables). The whole engine is 211,710
-cells, so it is laid out unit by unit. The earlier columns are kept to show
+On the tree before the registered room test every unit of the 24-lane
+engine was under the 60,000 cells a layout machine routes, the largest being
+the array at 52,929 with its full lookup tables (30,298 of them in the
+tables). The whole engine was 211,710 cells, so it is laid out unit by unit. The earlier columns are kept to show
 where the cells went.
 
 Unit runs (``make synth UNIT=<unit>``) time one unit with its ports treated
 as chip ports, each input arriving 40 % of the period late, so a path that
 starts at a unit input is pessimistic against the whole engine. They gave
-(instances, WC setup slack) on the current tree, apart from the decoder's
-rows, which were measured before its hand-written gated registers became
-``prs_gated_reg`` instances with the same behaviour:
+(instances, WC setup slack) on trees up to the one with
+``prs_ram_sp_keep``, before the RTL changes after it. The sequencer's rows
+and the 96-lane build D rows of the activation unit and the decoder are from
+before the full lookup tables. The decoder's rows were measured before its
+hand-written gated registers became ``prs_gated_reg`` instances:
 
 .. list-table::
    :header-rows: 1
@@ -293,7 +296,9 @@ words, and dequantize by the 256-deep bundle queue's credit logic, the
 two-entry scale FIFO, the four-tile scale store and, at 96 lanes, the
 side-by-side rows of a packed per-group bundle (about 6,700 flops). The
 correction unit's slice store moved to gated registers with one-hot reads,
-which took it from 83,546 cells to 54,418 at both widths.
+which took it from 83,546 cells to 54,418 at both widths, before
+``prs_ram_sp_keep``. The 24-lane figure in the table (53,632) is from the
+tree with ``prs_ram_sp_keep``.
 
 At 24 lanes in build R the decoder gives 23,495 cells at +154.1 ps, from its
 sub-beat end flag through the gearbox's room test into its scale counter
@@ -316,9 +321,11 @@ to 55,149 cells in its own run, with the tables unchanged at 29,951. The
 worst build R path of the array, from ``prs_seq_flush`` into the queue's
 claim count, keeps +461.1 ps at 24 lanes and +362.4 ps at 96 lanes.
 
-The activation unit's, dequantize's and the correction unit's figures above
-are with ``prs_ram_sp_keep`` in their readers. The correction unit's worst
-path now runs from its offset store's read select to ``prs_cor_of_ready``. Before this tree the decoder's 96-lane build R run
+The 24-lane figures of the activation unit, dequantize and the correction
+unit were measured with ``prs_ram_sp_keep`` in their readers, and their
+96-lane figures before it. In that 24-lane run the correction unit's worst
+path ran from its offset store's read select to ``prs_cor_of_ready``, before
+the offset store became a ``prs_entry_store``. Before that tree the decoder's 96-lane build R run
 failed by 239.6 ps from ``prs_lut_lr_ready`` through the queue room into its
 counters, and the activation unit's 96-lane run by 42.7 ps from the
 scratchpad read address into its fetch's reservation count. The array's
@@ -333,12 +340,12 @@ that run.
 Worst paths
 -----------
 
-In the current 24-lane run the worst setup paths start at the decoder
-gearbox's tile shape pointer (``shape_rd``) and end in the decoder's scale
-and group counters (from 58.9 ps, 33 to 34 cells). In the current 96-lane
-build D run the same path keeps 134.7 ps, and the next units' worst paths
-are in the activation unit (264.8 ps, fetch to absmax address) and
-dequantize (304.1 ps). The worst hold paths are flops that drive macro pins
+In the build D runs on the trees before the registered room test, the worst
+setup paths started at the decoder gearbox's tile shape pointer
+(``shape_rd``) and ended in the decoder's scale and group counters (from
+58.9 ps and 33 to 34 cells at 24 lanes, 134.7 ps at 96 lanes). In the
+96-lane run the next units' worst paths were in the activation unit
+(264.8 ps, fetch to absmax address) and dequantize (304.1 ps). The worst hold paths are flops that drive macro pins
 directly (-52.3 ps at BC), which layout fixes with hold buffers.
 
 The rest of this section gives the paths of the earlier build D run at 96
@@ -401,6 +408,9 @@ delay and a 50 ps clock uncertainty. Hold is now checked with 10 ps of
 uncertainty, because the routed clock tree's skew is already in the
 propagated arrival times, while setup keeps 50 ps. Clock tree synthesis then
 inserted 312 hold buffers for the table builder, 1,271 for the decoder and
-1,610 for the sequencer. The sequencer, decoder and weight fetch runs were
-unfinished when this tree was committed, and the activation unit, the array,
-dequantize and the correction unit were not laid out on it.
+1,610 for the sequencer. The passing run is of the tree with
+``prs_ram_sp_keep``, and the two 50 ps runs are of earlier trees. The
+sequencer, decoder and weight fetch runs of that tree had not finished when
+the table builder's result was recorded, the activation unit, the array,
+dequantize and the correction unit were not laid out on it, and no layout of
+a later tree is recorded.

@@ -12,8 +12,8 @@ cover the whole memory image, the completion records, every register and the
 interrupt line. Runs start from random initial state with the bound checkers
 of ``dv/checkers`` enabled, on fixed seeds.
 
-Every test also checks the order of the data port's handshakes. Output bursts
-of a row block must follow every write response of the earlier row blocks,
+Every test that runs jobs also checks the order of the data port's
+handshakes. Output bursts of a row block must follow every write response of the earlier row blocks,
 a completion record must follow its job's output responses, and records must
 come in ring order. An error record must wait until every outstanding
 transaction has finished. A RING_DONE value needs its record written, and
@@ -23,7 +23,9 @@ only at the slot before the value read.
 
 Unit testbenches (``dv/unit``) exist for the weight fetch, the decoder, the
 activation unit, the table builder, the array, the correction unit and
-dequantize, and each runs at both widths. The sequencer is tested at the top
+dequantize. Each one whose unit takes ``LANES`` runs at both widths, and the
+weight fetch testbench runs once because its unit has no ``LANES``
+parameter. The sequencer is tested at the top
 level only. The reset tests also run at four more seeds (``SEEDS`` in the
 ``Makefile``). A seed changes the simulator's random initial values and the
 undefined read data of the RAM models. The top-level tests draw their jobs,
@@ -301,7 +303,9 @@ The times were measured with ``make -C formal/wf`` on the shared machine
 while other jobs ran. A later run of ``prove`` on the same files took 144 s
 at a load average between 20 and 29 on eight cores. Each task stops at
 600 s, and a failed induction step, an undecided result or the time limit
-makes sby exit non-zero, which fails the target.
+makes sby exit non-zero, which fails the target. These results are of the
+tree with three-entry skids. No result of the proof on the two-entry skids
+is recorded.
 
 As a check that the proof can fail, three faults were planted in copies of
 the tree. They are not rows of the planted test bug table.
@@ -332,7 +336,7 @@ proved equal at the ports to the earlier three-entry ones by an sby miter
 data, where only bank 0 can fill. A miter at 8 slots, 4 IDs and 4-beat
 bursts did not finish in 1,800 s.
 
-``make model`` (rumur 2025.02.02) was run again after these changes. The
+``make model`` (rumur version 2025.02.02) was run again after these changes. The
 reorder model explored 261,120 states and the tile buffer model 16,033
 states, both without error, in about 10 s each. The models describe the
 protocols and were not changed.
@@ -342,10 +346,10 @@ Decoder and gearbox proofs
 
 ``make formal`` also checks that the decoder's gearbox hands every accepted
 weight group to the array in stream order, none lost or duplicated, across a
-packing change. The decoder's gated registers (input buffer entries, metadata
-buffers, the gearbox skid and the sub-rows after the first) are built on
-``prs_gated_reg``, so with ``PRS_FORMAL`` defined the proof sees one clock and
-flops with enables. The simulation build is unchanged cycle for cycle.
+packing change. The decoder's input and metadata buffers are
+``prs_gated_fifo`` instances, and the gearbox skid and the sub-rows after the
+first are ``prs_gated_reg`` instances, so with ``PRS_FORMAL`` defined the
+proof sees one clock and flops with enables.
 
 Harnesses
 ~~~~~~~~~
@@ -648,7 +652,9 @@ gearbox stage at both widths except the queue stage at 96 lanes,
 ``gearbox_bmc_l96``, and the decoder's ``front_bmc`` and ``front_count`` tasks
 at both widths. Together they took 1,491 s of task time, and ``make -C
 formal/dec -j3`` took 527 s. ``gearbox_queue_l96``, ``gearbox_bmc_l24``,
-``front_deep_l24`` and the cover tasks run by name only.
+``front_deep_l24`` and the cover tasks run by name only. The decoder tasks
+(``front_*``) and these totals ran before the decoder's buffers became
+``prs_gated_fifo`` instances, and no later result of them is recorded.
 
 At 24 lanes the gearbox is proved unbounded: all four stages pass, so the
 properties hold on every reachable state for streams of up to seven tiles, in
@@ -935,7 +941,9 @@ cover table only shows that the harness reaches these states.
 
 The times were measured with ``make -C formal/tilebuf`` on the shared machine
 at a load average between 18 and 23 on six cores. Two earlier runs, before the
-last edits to the harness, took up to 61 s, 91 s, 9 s and 90 s. Each tile buffer task stops at 600 s. A failed
+last edits to the harness, took up to 61 s, 91 s, 9 s and 90 s. These
+results predate the array controller's shared constants and the
+``WORD_INDEX_W`` rename. Each tile buffer task stops at 600 s. A failed
 assertion, a failed induction step, an unreached cover, an engine error or a
 time-out makes sby exit non-zero, which fails ``make formal``.
 
@@ -1085,7 +1093,7 @@ each with its reason (``cover <label> <reason>``). A cover property that only
 Measured coverage
 ~~~~~~~~~~~~~~~~~
 
-A clean-clone ``.ci/run`` of the current tree ran the CI suites with
+A clean-clone ``.ci/run`` of the tree before the registered room test ran the CI suites with
 ``RTL_COVERAGE=1``: build D at 96 lanes (67 passed, 3 listed), the seed
 suites, build R at 96 lanes (38 passed), both 24-lane subsets and every unit
 testbench. ``make coverage`` then gave:
@@ -1213,7 +1221,7 @@ as hit when either build hits it.
 The hit counts above are of an earlier run, on the tree before the RAM and
 clock gate models changed, apart from the three points that
 ``test_drain.py`` aims at, whose counts come from its own runs. In the CI
-run of the current tree every point was hit in build D or build R except the
+run of that tree every point was hit in build D or build R except the
 ones listed in ``dv/coverage_waivers.txt``:
 
 - ``c_act_buffer_full`` and ``c_abort_full_buffers`` at 96 lanes. The
@@ -1525,7 +1533,8 @@ testbench imports the top-level environment and the transaction model.
   output and ``irq`` must be 0 or 1 one picosecond after every clock edge,
   and every ready and valid output must be low while ``rst_n`` is low.
 
-On the netlist of the current tree (211,710 instances) both tests passed,
+On the netlist of the tree before the registered room test (211,710
+instances) both tests passed,
 the job in 179 s and the reset test in 47 s. Icarus ignores the cells'
 timing, so these runs check function and X behaviour, not timing. The reset
 test was shown to fail on a copy of the netlist with the reset of the
@@ -1544,7 +1553,8 @@ in that copy, so the product RTL never changes. A row is killed when its test
 fails through a scoreboard check, a bound assertion or the testbench's cycle
 watchdog. An ``AssertionError``, the testbenches' own subclasses of it
 included, or a simulated-time limit is a kill, and any other exception is
-reported as a test error. The runner stops the test at its first failure, so only a survivor
+reported as a test error. The runner stops the test at its first failure
+that kills the row, so a survivor, or a row whose failures are not kills,
 runs its whole testbench. A build error, a wall-clock time-out and a line
 that cannot be found are not kills.
 
@@ -1594,8 +1604,8 @@ the same run. ``make mutants`` runs every row.
 Cost
 ~~~~
 
-The figures below were measured with ``dv/mutants/run.py`` on copies of the
-committed tree while the machine ran other jobs (load average 30 to 50 on
+The figures below were measured with ``dv/mutants/run.py`` on copies of an
+earlier tree while the machine ran other jobs (load average 30 to 50 on
 eight cores), so they are upper bounds of an idle machine's times.
 
 .. list-table::
@@ -1618,7 +1628,7 @@ eight cores), so they are upper bounds of an idle machine's times.
      - one at a time, two compile jobs
      - 249 s
      - not measured
-   * - the 24-lane model of the committed tree, without ccache
+   * - the 24-lane model of that tree, without ccache
      - ``make -C dv/tb model``, three compile jobs
      - 231 s
      - 207 s
@@ -1632,11 +1642,14 @@ warms the cache for the others only if they start after it.
 Outcomes
 ~~~~~~~~
 
-Every row was run on copies of the committed tree: the unit testbench rows
-three at a time, the ``tbl`` rows with the testbench as committed, and the
-``seq`` rows after the last change to the top-level testbench. Every outcome
-matched the table. Recorded lines that had moved (M02, M12, M17, M24) were
-updated to the committed files.
+Every row was run on copies of earlier trees, all before the correction
+unit's offsets moved into ``prs_entry_store`` and before the runner's current
+kill rules: the unit testbench rows three at a time, the ``tbl`` rows with the
+testbench as it then stood, and the ``seq`` rows after the then last change
+to the top-level testbench. Every outcome matched the table. Recorded lines
+that had moved (M02, M12, M17, M24) were updated to the files of that run.
+No later run of every row is recorded, and only the equivalence proofs were
+repeated on a later tree (Survivors and equivalence proofs).
 
 .. list-table:: ``dv/mutants/run.py``, every row
    :header-rows: 1
@@ -1858,8 +1871,8 @@ updated to the committed files.
      - killed
      - killed
 
-Of the 35 rows, 28 are killed and seven are proved equivalent. Every row
-built and every line was found.
+Of the 35 rows, 28 are killed and seven are proved equivalent. In those
+runs every row built and every line was found.
 
 Survivors and equivalence proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1917,7 +1930,8 @@ now unmatched.
   scales of dequantize. The proof reads ``prs_cor_meta`` and so covers the
   correction unit's instance only. The tag is compared only while its valid bit is set or to
   clear that bit, and the bit is set only when the tag is loaded. Proved with
-  the tag and its valid bit unmatched, in under a minute.
+  the tag and its valid bit unmatched. Before the tag moved into
+  ``prs_entry_store`` the proof took under a minute.
 - M22 gives a zero product of ``prs_dq_fmul`` an all-ones exponent. Every
   ``prs_dq_fmul`` in dequantize feeds ``prs_dq_bf16``, which tests zero on
   the significand alone. Proved on ``prs_dq_fmul`` driving ``prs_dq_bf16``

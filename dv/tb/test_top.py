@@ -1481,7 +1481,7 @@ ENGINE_IDLE_CEILING_L24 = 36000  # 34,600 idle cycles per job listed at 24 lanes
 async def test_target_port_busy(dut):
     """Five-trit batch 1 at K = N = 2,048, 180-cycle latency, RVALID withheld on 10% of cycles.
 
-    The requirement asks for R beats on at least 90% of job cycles, doorbell to
+    The target is R beats on at least 90% of job cycles, doorbell to
     interrupt. The first descriptor and weight reads cost about 366 cycles, so
     the stalls alone cap the figure near 87.8%. A second job has each ID
     withheld on 10% of cycles on its own, with beats of different IDs

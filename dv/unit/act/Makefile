@@ -11,8 +11,9 @@ LANES ?= 96
 BUILD_DIR ?= $(REPO)/build/act
 SIM_BUILD = $(BUILD_DIR)/sim_build$(if $(filter-out 96,$(LANES)),_l$(LANES))
 COCOTB_RESULTS_FILE = $(BUILD_DIR)/results$(if $(filter-out 96,$(LANES)),_l$(LANES)).xml
+SEED ?= 1
 export LANES
-export COCOTB_RANDOM_SEED ?= 20250101
+export COCOTB_RANDOM_SEED := $(SEED)
 
 SOURCE_LISTS = rtl/common/files.f rtl/act/files.f dv/checkers/common.f dv/checkers/act.f
 VERILOG_SOURCES = $(addprefix $(SOURCES)/,$(shell cd $(REPO) && cat $(SOURCE_LISTS)))
@@ -26,7 +27,7 @@ BUILD_ARGS += $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(shell nproc))
 # Unit runs are short, so their C++ is compiled with light optimization
 SIM_OPT ?= -O1
 BUILD_ARGS += OPT_FAST=$(SIM_OPT) OPT_GLOBAL=$(SIM_OPT)
-COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+7
+COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # VPI sees the ports of the top and only the internal signals the tests use.
 # cocotb's --public-flat-rw is taken out below, because with every signal

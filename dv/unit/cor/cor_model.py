@@ -128,7 +128,10 @@ class Tile:
 
     # EXPECTED ENTRIES
     def offset(self, row, group):
-        """Offset of (row, scale group of the slice) in units of 2^-6, from the spec's spans."""
+        """Offset of (row, scale group of the slice) in units of 2^-6.
+
+        It is taken from the spans of the interface specification.
+        """
         job = self.job
         if not job.affine:
             return 0

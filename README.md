@@ -81,13 +81,13 @@ make coverage
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on each build and width, first on the RTL as shipped, then with the bound checkers of the units in `rtl/prs_top.f`; waivers with their reasons are in `rtl/lint_waivers.vlt` |
 | `make elab` | Yosys reads each build and width and fails on a latch (other than the clock gate's model), a combinational loop or input-to-output path, or an undriven or multiply driven net |
-| `make test` | model self-tests, unit testbenches, top-level suites, the planted test bugs of the unit testbenches, and the proofs of `make formal` |
+| `make test` | model self-tests, unit testbenches, top-level suites, the planted test bugs (the units' on their testbenches and the sequencer's on 24-lane copies of the block), and the proofs of `make formal` |
 | `make test RTL_COVERAGE=1` | the same with coverage counters in every simulator, each run writing its data |
-| `make coverage` | reads that data and fails under 90 % of lines or branches of the RTL in build D or build R at 96 lanes, or on a cover point of the test plan that is not hit and not listed (`doc/verification.rst`) |
+| `make coverage` | reads that data and fails under 90 % of lines or branches of the RTL in build D or build R at 96 lanes, or on a cover point of the test plan that is not hit and not listed (Verification, Cover points) |
 | `make formal` | SymbiYosys proofs of beat order through the weight fetch and the tile buffer (unbounded), the gearbox (unbounded at 24 lanes, at 96 lanes but for its queue), and the decoder (bounded) |
 | `make test-top-l24-full` | every top-level test at `LANES` = 24 in both builds, outside CI |
 | `make test-top-full` | every top-level test on every model, outside CI |
-| `make synth` | full-size synthesis and static timing on ASAP7 (`doc/synthesis.rst`) |
+| `make synth` | full-size synthesis and static timing on ASAP7 (Synthesis and timing) |
 | `make pnr` | layout of each unit at `LANES` = 24 with the stock OpenROAD flow, outside CI (see Physical design) |
 | `make gate` | the synthesized 24-lane netlist in Icarus: one two-bit job from the ring, and a reset from X, outside CI |
 | `make model` | Murphi models of the reorder buffer and tile buffer (needs the `rumur` package) |
@@ -108,11 +108,14 @@ in one make job pool sized by `nproc`. Each top-level model is built once
 and its tests then run in parallel, one simulator process per test, because
 a failed assertion stops the simulator. The reset tests run again at four
 more seeds (`SEEDS`), which change the simulator's random initial values and
-the RAM models' undefined read data but not the jobs, stalls or reset points. Each unit testbench runs at both widths. The planted test bugs
+the RAM models' undefined read data but not the jobs, stalls or reset points.
+Each unit testbench whose unit takes `LANES` runs at both widths, and the
+weight fetch testbench runs once because its unit has no `LANES` parameter.
+The planted test bugs
 of a unit run once its testbench has passed in the same run, the
 sequencer's on 24-lane copies of the whole block after the 24-lane suite,
 and the step fails when an outcome differs from the table
-(`doc/verification.rst`, planted test bugs). Compiler output is cached with
+(Verification, Planted test bugs). Compiler output is cached with
 ccache across the builds of one run.
 
 A unit testbench run fails when a test of its module has no result or was
@@ -129,7 +132,7 @@ A top-level test listed in `dv/tb/known_issues.txt` that fails with the
 failure text given on its line is reported as a known issue and does not
 fail `make test`. A listed test that fails with another message fails the
 suite, and a listed test that passes is reported as such. The closing line of each suite counts them
-apart, for example `69 passed, 2 known issues, 0 failed`. The listed tests
+apart, in the form `<n> passed, <n> known issues, <n> failed`. The listed tests
 are:
 
 | Test | Models | Issue |
@@ -185,9 +188,12 @@ counters) and about 780 each the compiles of the 96-lane models.
 
 ## Measured results
 
-Every figure below is measured by the testbench from port and internal
-signals (doorbell write to interrupt), not by counters in the design. The
-target figures are the requirement's.
+The simulation figures below are measured by the testbench from port and
+internal signals (doorbell write to interrupt), not by counters in the design.
+They were recorded on earlier trees, which the table does not name. The
+synthesis, gate-level and layout figures come from the make target named in
+the last column, and the text below names their trees. The target
+figures are the requirement's.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -201,8 +207,8 @@ target figures are the requirement's.
 | Synthesis of the layout configuration, LANES = 24, build D | no negative setup slack | +58.9 ps, 211,710 instances, 29 SRAM macros | `make synth LANES=24` |
 | Full-size synthesis, LANES = 96, build R, ASAP7 WC, 575 MHz | no negative setup slack | +68.1 ps, 531,877 instances, 34 SRAM macros | `make synth BUILD_R=1` |
 | Synthesis of the layout configuration, LANES = 24, build R | no negative setup slack | +127.0 ps, 276,821 instances, 34 SRAM macros | `make synth LANES=24 BUILD_R=1` |
-| Largest unit of the 24-lane engine | at most about 60,000 cells, to be laid out alone | 55,149 (array, build R), 53,632 (correction unit, build R), 50,985 (array, build D), unit runs | `make synth UNIT=lut LANES=24 BUILD_R=1`, `make synth UNIT=cor LANES=24 BUILD_R=1`, `make synth UNIT=lut LANES=24` |
-| Gate-level job and reset from X, 24-lane netlist | pass | both pass (job 179 s, reset 47 s, 211,710-instance netlist) | `make gate` |
+| Largest unit of the 24-lane engine | at most about 60,000 cells, to be laid out alone | 55,149 (array, build R), 53,632 (correction unit, build R), 50,985 (array, build D), unit runs on the tree with `prs_ram_sp_keep` | `make synth UNIT=lut LANES=24 BUILD_R=1`, `make synth UNIT=cor LANES=24 BUILD_R=1`, `make synth UNIT=lut LANES=24` |
+| Gate-level job and reset from X, 24-lane netlist | pass | both pass (job 179 s, reset 47 s, 211,710-instance netlist of the tree before the registered room test) | `make gate` |
 | Layout, every unit at LANES = 24 | every net routed, no DRC, no negative setup or hold slack at WC and BC | not met, see Physical design | `make pnr` |
 
 The weight port figure cannot reach 90 % under these stalls. The first beat
@@ -221,8 +227,9 @@ on room).
 
 The 96-lane build D and 24-lane build D syntheses ran on the tree before
 the decoder's registered room test, the array's 35-bit build R sums and
-`prs_ram_sp_keep`. The build R syntheses ran on this tree and pass setup at
-WC with +68.1 ps at 96 lanes and +127.0 ps at 24 lanes (276,821 instances,
+`prs_ram_sp_keep`. The build R syntheses ran on the tree with
+`prs_ram_sp_keep`, before the RTL changes after it, and passed setup at WC
+with +68.1 ps at 96 lanes and +127.0 ps at 24 lanes (276,821 instances,
 array 55,176 cells), both worst on the activation fetch's head flag into the
 absmax address.
 
@@ -244,10 +251,12 @@ neighbouring units launch and capture on the same tree.
 | `prs_tbl` | 10 ps hold uncertainty, 20 ps hold margin | 5,989 | 885 um2 | +395.8 ps, +718.1 ps | +39.1 ps, +13.3 ps | 0 | pass |
 | `prs_tbl` | 50 ps uncertainty, no hold margin | 7,167 | 971 um2 | +394.7 ps, +717.5 ps | +21.5 ps, -6.3 ps | 0 | failed hold at BC on 70 output ports fed straight from flops |
 | `prs_tbl` | 50 ps uncertainty, 20 ps hold margin | | | | | | stopped in clock tree synthesis at the flow's limit of 1,212 hold buffers |
-| `prs_seq`, `prs_dec`, `prs_wf` | 10 ps hold uncertainty, 20 ps hold margin | | | | | | unfinished (in routing or placement) when this tree was committed |
-| `prs_act`, `prs_lut`, `prs_dq`, `prs_cor` | | | | | | | not run on this tree |
+| `prs_seq`, `prs_dec`, `prs_wf` | 10 ps hold uncertainty, 20 ps hold margin | | | | | | unfinished (in routing or placement) when the table builder's result was recorded |
+| `prs_act`, `prs_lut`, `prs_dq`, `prs_cor` | | | | | | | not run on that tree |
 
-Every figure is from `make pnr UNIT=<unit>`, whose script `syn/pnr.sh` reads
+Every figure is from `make pnr UNIT=<unit>`. The passing run is of the tree
+with `prs_ram_sp_keep`, the two 50 ps runs are of earlier trees, and no
+layout of a later tree is recorded. The script `syn/pnr.sh` reads
 the flow's route metrics and times the routed netlist with `syn/sta.tcl` at
 both corners. Setup keeps a clock uncertainty of 50 ps. Hold is checked with
 10 ps, because the routed clock tree's skew is already in the propagated
@@ -257,7 +266,7 @@ for hold as well, every output fed straight from a flop needed about 105 ps
 of delay, and repair ran out of buffers on the wider units. The runs shared
 an eight-core machine with the test suites and synthesis runs (load average
 12 to 22), and the table builder took 2.2 hours. The sequencer, decoder and
-weight fetch runs were still running when this tree was committed.
+weight fetch runs were still running when its result was recorded.
 
 ## Known issues
 
@@ -293,10 +302,12 @@ weight fetch runs were still running when this tree was committed.
   keeps 256 quantize beats outstanding in 16 reads and no more, and its
   buffer holds 512, so no quantize read waits for room. Both pass at 24
   lanes.
-- The layout is not signed off (`make pnr`). The table builder passes
-  (hold +13.3 ps at BC, 0 DRC). The sequencer, decoder and weight fetch runs
-  had not finished when this tree was committed, and the activation unit,
-  array, dequantize and correction unit have not been laid out on it. The
+- The layout is not signed off (`make pnr`). The table builder passed
+  (hold +13.3 ps at BC, 0 DRC) on the tree with `prs_ram_sp_keep`. The
+  sequencer, decoder and weight fetch runs of that tree had not finished when
+  its result was recorded, the activation unit, array, dequantize and
+  correction unit were not laid out on it, and no layout of a later tree is
+  recorded. The
   macro inputs of the activation unit need about 50 ps of hold (the
   fakeram7 model's hold time), which took over 11,000 hold buffers with the
   earlier 50 ps uncertainty.
@@ -309,12 +320,19 @@ weight fetch runs were still running when this tree was committed.
   tile at step 6. The decoder is proved to depth 11 for every property but
   the tag check, which runs to depths 7 (96 lanes) and 8 (24 lanes), short
   of the third tile at step 9. The tag check reaches the third tile only for one-row tiles
-  (`front_deep_l24`, depth 10, by name). The weight fetch proof is unbounded
-  at two IDs, four slots and two-beat bursts only, and the tile buffer's at
-  a 4-bit lane row index. No proof covers liveness.
-- `make synth` in build D (96 and 24 lanes) was not repeated on this tree.
-  Its figures predate the decoder's registered room test, the array's 35-bit
-  build R sums and `prs_ram_sp_keep`. Hold is printed but not judged by
+  (`front_deep_l24`, depth 10, by name). These decoder results were recorded
+  before the decoder's buffers became `prs_gated_fifo` instances. The weight
+  fetch proof is unbounded at two IDs, four slots and two-beat bursts only,
+  with results recorded on the reorder buffer's three-entry skids and none on
+  its two-entry skids. The tile buffer's proof is unbounded at a 4-bit lane
+  row index. No proof covers liveness.
+- The activation unit's per-token sums (`prs_act_tsum`) have no reset, and no
+  assertion checks that the correction unit never loads an unwritten sum at
+  the start of a pass. Only the write side is asserted (`a_tsum_before_count`).
+- No `make synth` figure is of the current RTL. The build D figures (96 and
+  24 lanes) predate the decoder's registered room test, the array's 35-bit
+  build R sums and `prs_ram_sp_keep`, and the build R figures predate the RTL
+  changes after `prs_ram_sp_keep`. Hold is printed but not judged by
   `make synth`.
 - At 96 lanes the array's tables are 78 % of its cells (120,675 of 154,688 in
   its unit run), and dequantize grew by about 23,000 cells in build R with the
