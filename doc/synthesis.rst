@@ -386,7 +386,13 @@ hold repair ran out of buffers.
      - Setup WC, BC
      - Hold WC, BC
      - Router DRC
-   * - hold uncertainty 10 ps, hold margin 20 ps
+   * - shipped RTL, hold uncertainty 10 ps, hold margin 20 ps
+     - 5,637, 863 um2
+     - +301.7 ps, +685.6 ps
+     - +22.4 ps, +16.5 ps
+     - 0
+   * - hold uncertainty 10 ps, hold margin 20 ps, tree with
+       ``prs_ram_sp_keep``
      - 5,989, 885 um2
      - +395.8 ps, +718.1 ps
      - +39.1 ps, +13.3 ps
@@ -402,15 +408,41 @@ hold repair ran out of buffers.
      - 1,162 endpoints short after 1,212 buffers, the flow's limit
      - 
 
-The first run passes. In the two before it the hold misses were output
+The first two runs pass. The first is of the shipped table builder, without
+its bank port and with word-aligned scratchpad frees, and took 51 minutes
+beside two other layout runs. In the last two runs the hold misses were output
 ports fed straight from a flop, which had to hold for the 2 % minimum output
 delay and a 50 ps clock uncertainty. Hold is now checked with 10 ps of
 uncertainty, because the routed clock tree's skew is already in the
 propagated arrival times, while setup keeps 50 ps. Clock tree synthesis then
 inserted 312 hold buffers for the table builder, 1,271 for the decoder and
-1,610 for the sequencer. The passing run is of the tree with
-``prs_ram_sp_keep``, and the two 50 ps runs are of earlier trees. The
-sequencer, decoder and weight fetch runs of that tree had not finished when
-the table builder's result was recorded, the activation unit, the array,
-dequantize and the correction unit were not laid out on it, and no layout of
-a later tree is recorded.
+1,610 for the sequencer on the tree with ``prs_ram_sp_keep``, and the two
+50 ps runs are of earlier trees. The sequencer, decoder and weight fetch
+runs of that tree did not finish.
+
+.. list-table:: ``make pnr``, LANES = 24, build D, shipped RTL, hold uncertainty 10 ps, hold margin 20 ps
+   :header-rows: 1
+
+   * - Unit
+     - Instances, area
+     - Setup WC, BC
+     - Hold WC, BC
+     - Router DRC
+     - Flow time
+   * - ``prs_seq``
+     - 30,261, 4,019 um2
+     - +256.3 ps, +629.1 ps
+     - +21.9 ps, +4.3 ps
+     - 0
+     - 3.0 hours
+   * - ``prs_tbl``
+     - 5,637, 863 um2
+     - +301.7 ps, +685.6 ps
+     - +22.4 ps, +16.5 ps
+     - 0
+     - 51 minutes
+
+Both runs shared the machine with another layout run and the test suites.
+The sequencer's layout has 30,261 instances against 23,300 cells in its
+synthesis run, the difference being clock tree, hold and repair buffers, tap
+cells and fillers counted by the flow.

@@ -249,27 +249,26 @@ extracted parasitics. Port delays are 40 % of the period at most and 2 % at
 least, taken from a flop on the unit's own clock tree, because the
 neighbouring units launch and capture on the same tree.
 
-| Unit | Run | Instances | Area | Setup WC, BC | Hold WC, BC | Router DRC | Result |
+| Unit | Instances | Area | Setup WC, BC | Hold WC, BC | Router DRC | Flow time | Result |
 |---|---|---|---|---|---|---|---|
-| `prs_tbl` | 10 ps hold uncertainty, 20 ps hold margin | 5,989 | 885 um2 | +395.8 ps, +718.1 ps | +39.1 ps, +13.3 ps | 0 | pass |
-| `prs_tbl` | 50 ps uncertainty, no hold margin | 7,167 | 971 um2 | +394.7 ps, +717.5 ps | +21.5 ps, -6.3 ps | 0 | failed hold at BC on 70 output ports fed straight from flops |
-| `prs_tbl` | 50 ps uncertainty, 20 ps hold margin | | | | | | stopped in clock tree synthesis at the flow's limit of 1,212 hold buffers |
-| `prs_seq`, `prs_dec`, `prs_wf` | 10 ps hold uncertainty, 20 ps hold margin | | | | | | unfinished (in routing or placement) when the table builder's result was recorded |
-| `prs_act`, `prs_lut`, `prs_dq`, `prs_cor` | | | | | | | not run on that tree |
+| `prs_seq` | 30,261 | 4,019 um2 | +256.3 ps, +629.1 ps | +21.9 ps, +4.3 ps | 0 | 3.0 hours | pass |
+| `prs_tbl` | 5,637 | 863 um2 | +301.7 ps, +685.6 ps | +22.4 ps, +16.5 ps | 0 | 51 minutes | pass |
+| `prs_wf` | | | | | | | in detailed routing when these results were recorded |
+| `prs_dec`, `prs_act`, `prs_lut`, `prs_dq`, `prs_cor` | | | | | | | not laid out on the shipped RTL |
 
-Every figure is from `make pnr UNIT=<unit>`. The passing run is of the tree
-with `prs_ram_sp_keep`, the two 50 ps runs are of earlier trees, and no
-layout of a later tree is recorded. The script `syn/pnr.sh` reads
+Every figure is from `make pnr UNIT=<unit>` on the shipped RTL of its unit,
+with 10 ps of hold uncertainty and a 20 ps hold margin, and macros counted
+with the instances (none in these units). The script `syn/pnr.sh` reads
 the flow's route metrics and times the routed netlist with `syn/sta.tcl` at
 both corners. Setup keeps a clock uncertainty of 50 ps. Hold is checked with
 10 ps, because the routed clock tree's skew is already in the propagated
 arrival times, and hold repair keeps a 20 ps margin (`HOLD_SLACK_MARGIN` in
 `syn/config.mk`) against the shift of short paths by routed wires. With 50 ps
 for hold as well, every output fed straight from a flop needed about 105 ps
-of delay, and repair ran out of buffers on the wider units. The runs shared
-an eight-core machine with the test suites and synthesis runs (load average
-12 to 22), and the table builder took 2.2 hours. The sequencer, decoder and
-weight fetch runs were still running when its result was recorded.
+of delay, and repair ran out of buffers on the wider units (earlier runs in
+Synthesis and timing, Layout). The runs shared an eight-core machine with
+another layout run and the test suites (load average about 10 to 15), and
+the flow times are of that machine.
 
 ## Known issues
 
@@ -305,15 +304,12 @@ weight fetch runs were still running when its result was recorded.
   keeps 256 quantize beats outstanding in 16 reads and no more, and its
   buffer holds 512, so no quantize read waits for room. Both pass at 24
   lanes.
-- The layout is not signed off (`make pnr`). The table builder passed
-  (hold +13.3 ps at BC, 0 DRC) on the tree with `prs_ram_sp_keep`. The
-  sequencer, decoder and weight fetch runs of that tree had not finished when
-  its result was recorded, the activation unit, array, dequantize and
-  correction unit were not laid out on it, and no layout of a later tree is
-  recorded. The
-  macro inputs of the activation unit need about 50 ps of hold (the
-  fakeram7 model's hold time), which took over 11,000 hold buffers with the
-  earlier 50 ps uncertainty.
+- The layout is not signed off (`make pnr`). The sequencer and the table
+  builder pass on the shipped RTL (see Physical design). The weight fetch,
+  decoder, activation unit, array, dequantize and correction unit have no
+  finished layout of the shipped RTL. The macro inputs of the activation unit
+  need about 50 ps of hold (the fakeram7 model's hold time), which took over
+  11,000 hold buffers with the earlier 50 ps uncertainty.
 - The gate-level tests run without delays (Icarus ignores the cells' timing),
   on one job shape, and the reset test drives idle peers. They are outside CI.
 - The gearbox proof is unbounded at 24 lanes. At 96 lanes its queue fact
