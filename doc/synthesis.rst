@@ -443,6 +443,6 @@ runs of that tree did not finish.
      - 51 minutes
 
 Both runs shared the machine with another layout run and the test suites.
-The sequencer's layout has 30,261 instances against 23,300 cells in its
-synthesis run, the difference being clock tree, hold and repair buffers, tap
-cells and fillers counted by the flow.
+The sequencer's routed netlist has 30,261 instances against 23,300 cells in
+its synthesis run. It holds 7,901 buffers, 1,817 of them inserted for hold
+after clock tree synthesis.
