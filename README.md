@@ -310,6 +310,12 @@ the flow times are of that machine.
   finished layout of the shipped RTL. The macro inputs of the activation unit
   need about 50 ps of hold (the fakeram7 model's hold time), which took over
   11,000 hold buffers with the earlier 50 ps uncertainty.
+- Some equivalence runs named in the design review (the miters of the
+  reorder buffer's skids and of `prs_act_rbuf`, the eqy runs of the old and
+  new `prs_cor_meta`, `prs_dq_scale` and decoder buffers, and `equiv_induct`
+  on `prs_dq_issue`) were run on copies of the tree and have no script in
+  it, so they cannot be repeated from the repository. Only the planted-bug
+  proofs (`make mutants-prove`) and `make formal` are scripted.
 - The gate-level tests run without delays (Icarus ignores the cells' timing),
   on one job shape, and the reset test drives idle peers. They are outside CI.
 - The gearbox proof is unbounded at 24 lanes. At 96 lanes its queue fact
