@@ -312,7 +312,7 @@ the flow times are of that machine.
   11,000 hold buffers with the earlier 50 ps uncertainty.
 - Some equivalence runs named in the design review (the miters of the
   reorder buffer's skids and of `prs_act_rbuf`, the eqy runs of the old and
-  new `prs_cor_meta`, `prs_dq_scale` and decoder buffers, and `equiv_induct`
+  new `prs_cor_meta` and `prs_dq_scale`, and `equiv_induct`
   on `prs_dq_issue`) were run on copies of the tree and have no script in
   it, so they cannot be repeated from the repository. Only the planted-bug
   proofs (`make mutants-prove`) and `make formal` are scripted.
