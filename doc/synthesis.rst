@@ -92,6 +92,12 @@ The whole engine, measured by ``make synth``:
      - Flops
      - Macros
      - Setup slack WC, BC
+   * - LANES = 24, build R
+     - shipped RTL
+     - 273,016
+     - 70,565
+     - 34
+     - +174.2 ps, +682.0 ps
    * - LANES = 24, build D
      - before the registered room test
      - 211,710
@@ -159,7 +165,16 @@ The whole engine, measured by ``make synth``:
      - 27
      - +98.2 ps, +202.2 ps
 
-The 24-lane build R run failed setup at WC by 39.0 ps, from the decoder
+On the shipped RTL the 24-lane build R run passes with +174.2 ps at WC,
+worst from the activation fetch's head flag into the absmax address (29
+cells). Its units are the array 54,575 cells, the activation unit 46,499,
+dequantize 46,586, the sequencer 24,392, the decoder 23,294 (worst path
++300.4 ps), the weight fetch 14,744 and the table builder 5,635, with the
+correction unit in the top level's 57,289 (worst path +461.1 ps). Hold at BC
+misses by up to 12.3 ps on 2,297 endpoints before placement, all flops that
+drive macro pins or flops directly, which layout repairs with hold buffers.
+
+An older 24-lane build R run failed setup at WC by 39.0 ps, from the decoder
 gearbox's tile shape pointer into the decoder's group counter (37 cells),
 and its array was 63,320 cells. On the tree with ``prs_ram_sp_keep`` it
 passed with +127.0 ps,

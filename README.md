@@ -209,7 +209,7 @@ figures are the requirement's.
 | Full-size synthesis, LANES = 96, build D, ASAP7 WC, 575 MHz | no negative setup slack | +134.7 ps, 453,733 instances, 29 SRAM macros | `make synth` |
 | Synthesis of the layout configuration, LANES = 24, build D | no negative setup slack | +58.9 ps, 211,710 instances, 29 SRAM macros | `make synth LANES=24` |
 | Full-size synthesis, LANES = 96, build R, ASAP7 WC, 575 MHz | no negative setup slack | +68.1 ps, 531,877 instances, 34 SRAM macros | `make synth BUILD_R=1` |
-| Synthesis of the layout configuration, LANES = 24, build R | no negative setup slack | +127.0 ps, 276,821 instances, 34 SRAM macros | `make synth LANES=24 BUILD_R=1` |
+| Synthesis of the layout configuration, LANES = 24, build R, shipped RTL | no negative setup slack | +174.2 ps, 273,016 instances, 34 SRAM macros | `make synth LANES=24 BUILD_R=1` |
 | Largest unit of the 24-lane engine | at most about 60,000 cells, to be laid out alone | 55,149 (array, build R), 53,632 (correction unit, build R), 50,985 (array, build D), unit runs on the tree with `prs_ram_sp_keep` | `make synth UNIT=lut LANES=24 BUILD_R=1`, `make synth UNIT=cor LANES=24 BUILD_R=1`, `make synth UNIT=lut LANES=24` |
 | Gate-level job and reset from X, 24-lane netlist | pass | both pass (job 179 s, reset 47 s, 211,710-instance netlist of the tree before the registered room test) | `make gate` |
 | Layout, every unit at LANES = 24 | every net routed, no DRC, no negative setup or hold slack at WC and BC | not met, see Physical design | `make pnr` |
@@ -230,11 +230,11 @@ on room).
 
 The 96-lane build D and 24-lane build D syntheses ran on the tree before
 the decoder's registered room test, the array's 35-bit build R sums and
-`prs_ram_sp_keep`. The build R syntheses ran on the tree with
+`prs_ram_sp_keep`. The 96-lane build R synthesis ran on the tree with
 `prs_ram_sp_keep`, before the RTL changes after it, and passed setup at WC
-with +68.1 ps at 96 lanes and +127.0 ps at 24 lanes (276,821 instances,
-array 55,176 cells), both worst on the activation fetch's head flag into the
-absmax address.
+with +68.1 ps. The 24-lane build R synthesis is of the shipped RTL and
+passes setup at WC with +174.2 ps and at BC with +682.0 ps, worst on the
+activation fetch's head flag into the absmax address (29 cells).
 
 ## Physical design
 
@@ -253,12 +253,13 @@ neighbouring units launch and capture on the same tree.
 |---|---|---|---|---|---|---|---|
 | `prs_seq` | 30,261 | 4,019 um2 | +256.3 ps, +629.1 ps | +21.9 ps, +4.3 ps | 0 | 3.0 hours | pass |
 | `prs_tbl` | 5,637 | 863 um2 | +301.7 ps, +685.6 ps | +22.4 ps, +16.5 ps | 0 | 51 minutes | pass |
-| `prs_wf` | | | | | | | in detailed routing when these results were recorded |
+| `prs_wf` | 20,535 (4 macros) | 14,875 um2 | +265.0 ps, +615.9 ps | +17.7 ps, +11.2 ps | 0 | 3.5 hours | pass |
 | `prs_dec`, `prs_act`, `prs_lut`, `prs_dq`, `prs_cor` | | | | | | | not laid out on the shipped RTL |
 
 Every figure is from `make pnr UNIT=<unit>` on the shipped RTL of its unit,
 with 10 ps of hold uncertainty and a 20 ps hold margin, and macros counted
-with the instances (none in these units). The script `syn/pnr.sh` reads
+with the instances. The weight fetch run predates a rewrite of the gated
+FIFO's pointer rotation into the same logic. The script `syn/pnr.sh` reads
 the flow's route metrics and times the routed netlist with `syn/sta.tcl` at
 both corners. Setup keeps a clock uncertainty of 50 ps. Hold is checked with
 10 ps, because the routed clock tree's skew is already in the propagated
@@ -304,9 +305,9 @@ the flow times are of that machine.
   keeps 256 quantize beats outstanding in 16 reads and no more, and its
   buffer holds 512, so no quantize read waits for room. Both pass at 24
   lanes.
-- The layout is not signed off (`make pnr`). The sequencer and the table
-  builder pass on the shipped RTL (see Physical design). The weight fetch,
-  decoder, activation unit, array, dequantize and correction unit have no
+- The layout is not signed off (`make pnr`). The sequencer, the weight
+  fetch and the table builder pass on the shipped RTL (see Physical design).
+  The decoder, activation unit, array, dequantize and correction unit have no
   finished layout of the shipped RTL. The macro inputs of the activation unit
   need about 50 ps of hold (the fakeram7 model's hold time), which took over
   11,000 hold buffers with the earlier 50 ps uncertainty.
@@ -334,11 +335,12 @@ the flow times are of that machine.
 - The activation unit's per-token sums (`prs_act_tsum`) have no reset, and no
   assertion checks that the correction unit never loads an unwritten sum at
   the start of a pass. Only the write side is asserted (`a_tsum_before_count`).
-- No `make synth` figure is of the current RTL. The build D figures (96 and
-  24 lanes) predate the decoder's registered room test, the array's 35-bit
-  build R sums and `prs_ram_sp_keep`, and the build R figures predate the RTL
-  changes after `prs_ram_sp_keep`. Hold is printed but not judged by
-  `make synth`.
+- Of the `make synth` figures only the 24-lane build R run is of the shipped
+  RTL. The build D figures (96 and 24 lanes) predate the decoder's
+  registered room test, the array's 35-bit build R sums and
+  `prs_ram_sp_keep`, and the 96-lane build R figure predates the RTL changes
+  after `prs_ram_sp_keep`. The gate-level tests ran on a 24-lane build D
+  netlist of an older tree. Hold is printed but not judged by `make synth`.
 - At 96 lanes the array's tables are 78 % of its cells (120,675 of 154,688 in
   its unit run), and dequantize grew by about 23,000 cells in build R with the
   side-by-side packed path.
