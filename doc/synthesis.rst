@@ -171,8 +171,9 @@ cells). Its units are the array 54,575 cells, the activation unit 46,499,
 dequantize 46,586, the sequencer 24,392, the decoder 23,294 (worst path
 +300.4 ps), the weight fetch 14,744 and the table builder 5,635, with the
 correction unit in the top level's 57,289 (worst path +461.1 ps). Hold at BC
-misses by up to 12.3 ps on 2,297 endpoints before placement, all flops that
-drive macro pins or flops directly, which layout repairs with hold buffers.
+misses by up to 12.3 ps on 2,297 endpoints before placement (not judged
+before layout), the worst of them on flops that drive macro data pins
+directly.
 
 An older 24-lane build R run failed setup at WC by 39.0 ps, from the decoder
 gearbox's tile shape pointer into the decoder's group counter (37 cells),
