@@ -6,7 +6,6 @@ REPO            := $(abspath ../../..)
 SOURCES         := ../../..
 TOPLEVEL        := prs_wf
 COCOTB_TEST_MODULES := test_wf
-SEED            ?= 1
 BUILD_DIR       ?= $(REPO)/build/wf
 SIM_BUILD       := $(BUILD_DIR)/sim_build
 COCOTB_RESULTS_FILE := $(BUILD_DIR)/results.xml
@@ -16,58 +15,16 @@ VERILOG_SOURCES := $(addprefix $(SOURCES)/,$(shell cat $(REPO)/rtl/common/files.
                    $(addprefix $(SOURCES)/,$(shell cat $(REPO)/dv/checkers/common.f)) \
                    $(addprefix $(SOURCES)/,$(shell cat $(REPO)/dv/checkers/wf.f))
 
-# make lint runs Verilator -Wall on these files, so the simulation build leaves
-# lint and style warnings to it.
-EXTRA_ARGS      += +incdir+$(SOURCES)/rtl/include --assert --x-assign unique --x-initial unique \
-                   -Wno-lint -Wno-style
-EXTRA_ARGS      += --output-split 5000 --output-split-cfuncs 2000
-BUILD_ARGS += $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(shell nproc))
-# Unit runs are short, so their C++ is compiled with light optimization
-SIM_OPT ?= -O1
-BUILD_ARGS += OPT_FAST=$(SIM_OPT) OPT_GLOBAL=$(SIM_OPT)
-PLUSARGS        += +verilator+rand+reset+2 +verilator+seed+$(SEED)
-export RANDOM_SEED := $(SEED)
-# The bench draws its drive points from cocotb's seed, which SEED sets
-export COCOTB_RANDOM_SEED := $(SEED)
+EXTRA_ARGS      += +incdir+$(SOURCES)/rtl/include $(CHECK_ARGS) $(NO_LINT_ARGS)
+EXTRA_ARGS      += $(SPLIT_ARGS)
 
-# VPI sees the ports of the top and only the internal signals the tests use.
-# cocotb's --public-flat-rw is taken out below, because with every signal
-# writable Verilator evaluates most of the logic again on each call from the
-# testbench. A test that touches another internal signal adds it here as
-# module:signal.
-TOP_PORTS := $(shell sed -nE 's/^ *(input|output) [^;]*[] ]([a-z_0-9]+);.*/\2/p' $(SOURCES)/rtl/wf/prs_wf.v)
-ifeq ($(TOP_PORTS),)
-$(error no ports found in rtl/wf/prs_wf.v)
-endif
-VPI_SIGNALS := $(addprefix prs_wf:,$(TOP_PORTS)) \
-               prs_wf_rob:prs_wf_bank_block prs_wf_rob:prs_wf_drain_beat prs_wf_rob:prs_wf_drain_go \
+# Internal signals the tests use
+VPI_SIGNALS := prs_wf_rob:prs_wf_bank_block prs_wf_rob:prs_wf_drain_beat prs_wf_rob:prs_wf_drain_go \
                prs_wf_rob:prs_wf_slot_busy prs_wf_rob:prs_wf_w_entry_s2 prs_wf_rob:prs_wf_w_valid_s2 \
                prs_wf_rob:skid_held
-VPI_CONFIG := $(SIM_BUILD)/vpi.vlt
-CUSTOM_COMPILE_DEPS += $(VPI_CONFIG)
 
-include $(shell cocotb-config --makefiles)/Makefile.sim
+include ../unit.mk
 
-# RESULTS CHECK
-# cocotb's check passes a run that recorded no test, so this one also fails
-# on a test of the module that has no result or was skipped. The results file
-# depends on cocotb's removal of the old one, so it is never up to date and is
-# removed before the run. Under -j that removal otherwise ran beside make's
-# look at the file, and the make passed without a run.
-define check_results
-    @$(PYTHON_BIN) $(REPO)/dv/check_results.py $(COCOTB_RESULTS_FILE) --modules $(COCOTB_TEST_MODULES)
-endef
-$(COCOTB_RESULTS_FILE): _rm_results
-
-# The file is replaced only when the list changed, so the model is rebuilt
-# then and not after other edits of this file.
-.PHONY: vpi-config
-$(VPI_CONFIG): vpi-config | $(SIM_BUILD)
-	@printf '`verilator_config\n' > $@.new
-	@$(foreach signal,$(VPI_SIGNALS),printf 'public_flat_rw -module "%s" -var "%s"\n' \
-	  '$(word 1,$(subst :, ,$(signal)))' '$(word 2,$(subst :, ,$(signal)))' >> $@.new;)
-	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
-
-# Set for the Verilator step only, so that a make called from this one does
-# not inherit the file of this build.
-$(SIM_BUILD)/Vtop.mk: COMPILE_ARGS := $(filter-out --public-flat-rw,$(COMPILE_ARGS)) $(VPI_CONFIG)
+# The bench draws its traffic from RANDOM_SEED and its drive points from
+# cocotb's seed
+export RANDOM_SEED := $(SEED)

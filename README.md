@@ -163,14 +163,18 @@ CI time of the test command, as measured:
 
 | Run | Tree | Time |
 |---|---|---|
+| clean-clone `.ci/run`, eight cores, beside one synthesis run | the shipped RTL | 1,200 s (20.0 minutes), passed |
 | clean-clone `.ci/run` under `taskset -c 0,1`, two cores, beside two layout runs on the other six | with the top-level models built without `--public-flat-rw`, before the decoder's `prs_gated_fifo` buffers | 4,536 s (75.6 minutes), passed |
 | CI's own clean-clone `.ci/run`, eight cores | before the decoder's registered room test and the -O1 unit builds | 1,745 s (29.1 minutes) |
 | clean-clone `.ci/run` under `taskset -c 0,1`, two cores of a shared machine | the same | 7,735 s (129 minutes) |
 
-The two-core run meets the 90-minute aim. It gave 77 passed and 5 known
-issues on the 96-lane build D suite, 28 of 35 planted test bugs killed and
-the other seven as the table expects, and coverage of 99.3 % of lines and
-96.2 % of branches in build D and 97.9 % and 96.4 % in build R at 96 lanes.
+Both runs of the current test command meet their aims, half an hour on
+eight cores and 90 minutes on two. The eight-core run gave 77 passed and 5
+known issues on the 96-lane build D suite, 28 of 35 planted test bugs
+killed and the other seven as the table expects, and coverage of 99.3 % of
+lines and 96.2 % of branches in build D and 97.9 % and 96.3 % in build R at
+96 lanes. The two-core run, on a tree whose decoder still had its own beat
+buffer, gave the same counts and coverage within 0.1 %.
 The older runs are kept to show where the time went. Of the 129-minute run's
 15,470 core-seconds, about 4,700 were the top-level tests' simulation (3,284
 of them on the 96-lane build D model with coverage counters) and about 780
@@ -355,9 +359,6 @@ the flow times are of that machine.
   decoder's registered room test, the array's 35-bit build R sums and
   `prs_ram_sp_keep`: build D 66 passed and 4 listed, build R 96 passed and
   4 listed, none failed.
-- The eight-core CI time (29.1 minutes) is of an older tree, and no
-  eight-core run of the current tree is recorded (see Running). Coverage
-  counters slow the simulations by about 1.35 times.
 - Cover points not hit at 96 lanes and listed in `dv/coverage_waivers.txt`:
   `c_act_buffer_full` and `c_abort_full_buffers` (a full quantize buffer,
   reached at 24 lanes) and `c_span_return` (tied low at 96 lanes, hit by the
