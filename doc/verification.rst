@@ -1385,9 +1385,9 @@ cache, three compile jobs, on a machine shared with layout runs:
 
 The generated C++ fell from 70.9 MB in 247 files to 32.3 MB in 132 files.
 
-The unit testbenches in ``dv/unit`` are built the same way. Each Makefile
-writes ``vpi.vlt`` into its model's build folder from its own
-``VPI_SIGNALS``, and removes ``--public-flat-rw`` for the Verilator step only,
+The unit testbenches in ``dv/unit`` are built the same way, through the
+rules they share in ``dv/unit/unit.mk``. Each build writes ``vpi.vlt`` into
+its model's build folder from its unit's ``VPI_SIGNALS``, and removes ``--public-flat-rw`` for the Verilator step only,
 so that the second build that ``dv/unit/dec`` and ``dv/unit/dq`` start from
 their first one does not inherit the first build's file. The ports of the
 unit's top module are read from its RTL file, whose port declarations are
