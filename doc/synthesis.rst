@@ -92,6 +92,18 @@ The whole engine, measured by ``make synth``:
      - Flops
      - Macros
      - Setup slack WC, BC
+   * - LANES = 96, build D
+     - shipped RTL
+     - 443,420
+     - 131,225
+     - 29
+     - +48.5 ps, +694.5 ps
+   * - LANES = 24, build D
+     - shipped RTL
+     - 205,288
+     - 54,790
+     - 29
+     - +249.2 ps, +705.6 ps
    * - LANES = 24, build R
      - shipped RTL
      - 273,016
@@ -164,6 +176,19 @@ The whole engine, measured by ``make synth``:
      - 140,461
      - 27
      - +98.2 ps, +202.2 ps
+
+On the shipped RTL the 96-lane build D run passes with +48.5 ps at WC, on
+the same activation path (30 cells). Its units are the array 151,283
+cells, dequantize 85,923, the activation unit 84,862, the decoder 78,422
+(worst path +280.6 ps), the sequencer 22,538, the weight fetch 14,705 and
+the table builder 5,094. The next worst unit path keeps +304.1 ps, in
+dequantize. The 96-lane build R run was not repeated on the shipped RTL.
+
+On the shipped RTL the 24-lane build D run passes with +249.2 ps at WC,
+worst from the activation fetch's head flag into the absmax address (25
+cells). Its units are the array 50,562 cells, the activation unit 45,687,
+dequantize 40,782, the sequencer 22,585, the decoder 22,669, the weight
+fetch 14,687 and the table builder 4,855, with 3,459 in the top level.
 
 On the shipped RTL the 24-lane build R run passes with +174.2 ps at WC,
 worst from the activation fetch's head flag into the absmax address (29

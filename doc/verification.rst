@@ -1533,9 +1533,10 @@ testbench imports the top-level environment and the transaction model.
   output and ``irq`` must be 0 or 1 one picosecond after every clock edge,
   and every ready and valid output must be low while ``rst_n`` is low.
 
-On the netlist of the tree before the registered room test (211,710
-instances) both tests passed,
-the job in 179 s and the reset test in 47 s. Icarus ignores the cells'
+On the netlist of the shipped RTL (205,288 instances, ``make gate``) both
+tests passed, the job in 67 s and the reset test in 26 s as cocotb counts
+them, and on the netlist of the tree before the registered room test
+(211,710 instances) in 179 s and 47 s. Icarus ignores the cells'
 timing, so these runs check function and X behaviour, not timing. The reset
 test was shown to fail on a copy of the netlist with the reset of the
 ``s_axil_wready`` flop tied off. On the netlist of the tree before the RAM

@@ -210,12 +210,12 @@ figures are the requirement's.
 | Array use, three-of-four, K = N = 2,048, read latency 180 | at least 86 of 96 lookups per cycle | 92.1 | `make test` (`test_target_array_use`) |
 | Batch 8 against batch 1, three-of-four, same shape | at most 1.15 times the cycles per token, same weight beats | 0.966 | `make test` (`test_target_batch8`) |
 | Idle array cycles at a packing change, every ordered pair | at most 64 | 20 | `make test` (`test_target_packing_change`) |
-| Full-size synthesis, LANES = 96, build D, ASAP7 WC, 575 MHz | no negative setup slack | +134.7 ps, 453,733 instances, 29 SRAM macros | `make synth` |
-| Synthesis of the layout configuration, LANES = 24, build D | no negative setup slack | +58.9 ps, 211,710 instances, 29 SRAM macros | `make synth LANES=24` |
-| Full-size synthesis, LANES = 96, build R, ASAP7 WC, 575 MHz | no negative setup slack | +68.1 ps, 531,877 instances, 34 SRAM macros | `make synth BUILD_R=1` |
+| Full-size synthesis, LANES = 96, build D, ASAP7 WC, 575 MHz, shipped RTL | no negative setup slack | +48.5 ps, 443,420 instances, 29 SRAM macros | `make synth` |
+| Synthesis of the layout configuration, LANES = 24, build D, shipped RTL | no negative setup slack | +249.2 ps, 205,288 instances, 29 SRAM macros | `make synth LANES=24` |
+| Full-size synthesis, LANES = 96, build R, ASAP7 WC, 575 MHz, older tree (see below) | no negative setup slack | +68.1 ps, 531,877 instances, 34 SRAM macros | `make synth BUILD_R=1` |
 | Synthesis of the layout configuration, LANES = 24, build R, shipped RTL | no negative setup slack | +174.2 ps, 273,016 instances, 34 SRAM macros | `make synth LANES=24 BUILD_R=1` |
 | Largest unit of the 24-lane engine | at most about 60,000 cells, to be laid out alone | 55,149 (array, build R), 53,632 (correction unit, build R), 50,985 (array, build D), unit runs on the tree with `prs_ram_sp_keep` | `make synth UNIT=lut LANES=24 BUILD_R=1`, `make synth UNIT=cor LANES=24 BUILD_R=1`, `make synth UNIT=lut LANES=24` |
-| Gate-level job and reset from X, 24-lane netlist | pass | both pass (job 179 s, reset 47 s, 211,710-instance netlist of the tree before the registered room test) | `make gate` |
+| Gate-level job and reset from X, 24-lane netlist | pass | both pass (job 67 s, reset 26 s, 205,288-instance netlist of the shipped RTL) | `make gate` |
 | Layout, every unit at LANES = 24 | every net routed, no DRC, no negative setup or hold slack at WC and BC | not met, see Physical design | `make pnr` |
 
 The weight port figure cannot reach 90 % under these stalls. The first beat
@@ -232,13 +232,11 @@ K = 32,768 leaves the array idle on 8.1 % of its cycles at 96 lanes
 (`test_group_k_32768_array_idle`, 14.9 % before dequantize returned credits
 on room).
 
-The 96-lane build D and 24-lane build D syntheses ran on the tree before
-the decoder's registered room test, the array's 35-bit build R sums and
-`prs_ram_sp_keep`. The 96-lane build R synthesis ran on the tree with
+The 96-lane build D and both 24-lane syntheses are of the shipped RTL, and
+each is worst on the activation fetch's head flag into the absmax address
+(+48.5 ps at 96 lanes). The 96-lane build R synthesis ran on the tree with
 `prs_ram_sp_keep`, before the RTL changes after it, and passed setup at WC
-with +68.1 ps. The 24-lane build R synthesis is of the shipped RTL and
-passes setup at WC with +174.2 ps and at BC with +682.0 ps, worst on the
-activation fetch's head flag into the absmax address (29 cells).
+with +68.1 ps on the same path.
 
 ## Physical design
 
@@ -339,12 +337,9 @@ the flow times are of that machine.
 - The activation unit's per-token sums (`prs_act_tsum`) have no reset, and no
   assertion checks that the correction unit never loads an unwritten sum at
   the start of a pass. Only the write side is asserted (`a_tsum_before_count`).
-- Of the `make synth` figures only the 24-lane build R run is of the shipped
-  RTL. The build D figures (96 and 24 lanes) predate the decoder's
-  registered room test, the array's 35-bit build R sums and
-  `prs_ram_sp_keep`, and the 96-lane build R figure predates the RTL changes
-  after `prs_ram_sp_keep`. The gate-level tests ran on a 24-lane build D
-  netlist of an older tree. Hold is printed but not judged by `make synth`.
+- The 96-lane build R synthesis was not repeated on the shipped RTL. Its
+  figure (+68.1 ps) predates the RTL changes after `prs_ram_sp_keep`. Hold
+  is printed but not judged by `make synth`.
 - At 96 lanes the array's tables are 78 % of its cells (120,675 of 154,688 in
   its unit run), and dequantize grew by about 23,000 cells in build R with the
   side-by-side packed path.
