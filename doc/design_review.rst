@@ -531,7 +531,7 @@ use the same columns.
        register whose write is still held behind ``BREADY`` returns the
        value before that write (interface specification, "Registers meeting in
        one cycle").
-     - ``test_register_read_while_b_held`` (top level, 96 lanes in CI, no
-       24-lane run recorded),
+     - ``test_register_read_while_b_held`` (top level, 96 lanes in CI and
+       24 lanes in ``make test-top-l24-full``),
        ``a_write_first`` and ``a_read_not_behind_b`` in the register
        checker

@@ -350,10 +350,8 @@ the flow times are of that machine.
 - Top-level tests with N = 32,768 or 65,536 at batch 4 and 8 run only under
   `PRS_LONG=1`, because the bit-exact model is slow on them.
 - CI runs the `L24_TESTS` and `R24_TESTS` subsets at 24 lanes. The full
-  24-lane suites (`make test-top-l24-full`) ran on the tree before the
-  decoder's registered room test, the array's 35-bit build R sums and
-  `prs_ram_sp_keep`: build D 66 passed and 4 listed, build R 96 passed and
-  4 listed, none failed.
+  24-lane suites (`make test-top-l24-full`) on the shipped RTL gave build D
+  78 passed and 4 listed, and build R 108 passed and 4 listed, none failed.
 - Cover points not hit at 96 lanes and listed in `dv/coverage_waivers.txt`:
   `c_act_buffer_full` and `c_abort_full_buffers` (a full quantize buffer,
   reached at 24 lanes) and `c_span_return` (tied low at 96 lanes, hit by the
