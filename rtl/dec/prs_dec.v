@@ -81,6 +81,7 @@ module prs_dec #(
   localparam integer SUB_W = PRS_BEAT_W / SUBS;
   localparam [1:0] LAST_SUB = SUBS[1:0] - 2'd1;
   localparam integer META_DEPTH = (SUBS == 1) ? 2 : 1;
+  localparam integer IN_DEPTH = 2;  // input beat buffer entries
   localparam integer SUB_GROUPS_2BIT = PRS_GPB_2BIT / SUBS;  // groups per sub-beat
   localparam integer SUB_GROUPS_5T = PRS_GPB_5T / SUBS;
   localparam integer SUB_GROUPS_3OF4 = PRS_GPB_3OF4 / SUBS;
@@ -170,14 +171,14 @@ module prs_dec #(
   // Beats are taken only while a tile is current, so the first beats of a job
   // wait at the fetch for its tile command.
   wire wf_open = alive && (draining || (cur_valid && !stopped));
-  wire in_buf_ready = (in_count != 2'd2);
+  wire in_buf_ready = (in_count != IN_DEPTH[1:0]);
   wire in_push = prs_wf_valid && wf_open && in_buf_ready;
 
   assign prs_dec_wf_ready = wf_open && in_buf_ready;
 
   prs_gated_fifo #(
       .WIDTH  (PRS_BEAT_W + 4),
-      .DEPTH  (2),
+      .DEPTH  (IN_DEPTH),
       .COUNT_W(2),
       .PRELOAD(1)
   ) u_in_buf (
