@@ -56,7 +56,7 @@ def defined_tests(modules, folder):
     The modules are imported with the environment of the run, so a test that a
     module defines only for some LANES or BUILD_R is expected only there.
     """
-    from cocotb._decorators import Test, TestGenerator
+    from cocotb.regression import Test, TestGenerator
 
     sys.path.insert(0, os.path.abspath(folder))
     names = []

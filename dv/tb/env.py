@@ -9,6 +9,7 @@ from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiRam
 from cocotbext.axi.sparse_memory import SparseMemory
 
+from port_monitor import MonitorError, PortMonitor  # noqa: F401, MonitorError stays importable from env
 from prs_model import build as bd
 from prs_model import job as jb
 from prs_model import reference as rf
@@ -128,17 +129,15 @@ RING_DONE_OFFSET = 0x034
 RING_SETUP_OFFSETS = (0x020, 0x024, 0x028)
 
 
-class MonitorError(AssertionError):
-    pass
-
-
-class DataPortMonitor:
+class DataPortMonitor(PortMonitor):
     """Records m_axi_d bursts, their W beats and responses, irq and the register accesses the ordering checks need.
 
     Edges are counted from the start of the run. An epoch starts at every
     reset, and bursts still open at a reset are dropped. A broken port rule
     raises in this task, which fails the test at once.
     """
+
+    label = "data port monitor"
 
     def __init__(self, dut):
         self.dut = dut
@@ -166,10 +165,6 @@ class DataPortMonitor:
         self.waiting_r = {0: collections.deque(), 1: collections.deque()}
         self.lite_reads = collections.deque()
         self.irq_level = 0
-
-    def _violate(self, text):
-        self.violations.append(text)
-        raise MonitorError(f"data port monitor: {text}")
 
     def _check(self, kind, rid, address, length, size, burst):
         last = address + BEAT * (length + 1) - 1
@@ -668,6 +663,8 @@ class Testbench:
                               f"(slots {[hex(b.address) for b in pending[:6]]})")
         window = [b for b in monitor.write_bursts if b.epoch == epoch and b.edge > state["mark"]]
         outputs = [b for b in window if b.rid == 1]
+        # an output burst issued before the last check can still be open at an error record
+        epoch_outputs = [b for b in monitor.write_bursts if b.epoch == epoch and b.rid == 1]
         reads = [b for b in monitor.read_bursts if b.epoch == epoch]
         weights = [(number, edge) for number, edge in enumerate(self.wport.ar_edges)
                    if edge >= monitor.epoch_edges[-1]]
@@ -693,7 +690,7 @@ class Testbench:
                 violations.append(f"{job}: record issued at edge {issued} before the response of output "
                                   f"AW {b.address:#x} (AW edge {b.edge}, B edge {b.b_edge})")
             if outcome.code not in (jb.ERR_NONE, jb.ERR_REC_WRITE):
-                violations += self.check_drained(job, issued, outputs, reads, weights)
+                violations += self.check_drained(job, issued, epoch_outputs, reads, weights)
         state["cursor"] += len(fresh)
 
         violations += self.check_done_reads(state)

@@ -4,6 +4,8 @@ import cocotb
 from cocotb.triggers import RisingEdge
 from cocotb.utils import get_sim_time
 
+from port_monitor import PortMonitor
+
 CLOCK_NS = 2
 BEAT = 64
 RESP_OKAY = 0
@@ -49,7 +51,7 @@ class Hold:
         self.peak = 0           # most bursts outstanding while held
 
 
-class WeightPort:
+class WeightPort(PortMonitor):
     """Read-only AXI4 memory on m_axi_w with latency, stalls and reordering.
 
     Every burst waits latency cycles after its AR. Bursts of one ID return in
@@ -60,6 +62,8 @@ class WeightPort:
     stall_per_id set, each ID is withheld on that fraction of cycles on its own
     and a beat goes out whenever one ready ID is not withheld.
     """
+
+    label = "weight port"
 
     def __init__(self, dut, mem, rng, latency=180, stall=0.1, spread=8, shuffle=True, ar_gap=0.0,
                  stall_per_id=False):
@@ -141,10 +145,6 @@ class WeightPort:
 
     def outstanding(self):
         return sum(len(q) for q in self.queues.values())
-
-    def _violate(self, text):
-        self.violations.append(text)
-        raise AssertionError(f"weight port: {text}")
 
     def _check_ar(self, address, length, size, burst):
         first = address

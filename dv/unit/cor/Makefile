@@ -1,5 +1,6 @@
 # Unit testbench of the correction unit (cocotb on Verilator).
-# Without LANES both array widths run, each in its own build.
+# Without LANES both array widths run, each in its own build. A BUILD_DIR
+# given then holds one subfolder per width.
 
 REPO := $(abspath ../../..)
 # Sources are named relative to this folder, so that a copy of the tree
@@ -8,10 +9,12 @@ SOURCES := ../../..
 
 ifeq ($(LANES),)
 
+config_dir = $(if $(BUILD_DIR),BUILD_DIR=$(BUILD_DIR)/unit_l$(1))
+
 .PHONY: all sim
 all sim:
-	$(MAKE) LANES=96
-	$(MAKE) LANES=24
+	$(MAKE) LANES=96 $(call config_dir,96)
+	$(MAKE) LANES=24 $(call config_dir,24)
 
 else
 

@@ -2,6 +2,8 @@ REPO := $(abspath ../../..)
 # Sources are named relative to this folder, so that a copy of the tree
 # generates the same C++ and its objects come from the compiler cache
 SOURCES := ../../..
+# The default goal runs the build BUILD_R names, or both when it is not given
+REGRESS_BUILDS := $(or $(BUILD_R),0 1)
 BUILD_R ?= 1
 LANES ?= 96
 LANE_TAG := $(if $(filter-out 96,$(LANES)),_l$(LANES))
@@ -25,7 +27,7 @@ EXTRA_ARGS += $(SPLIT_ARGS)
 export BUILD_R
 export LANES
 
-# Both builds run by default, each with its own model and results file
+# Each build has its own model and results file
 .DEFAULT_GOAL := regress
 
 # Internal signals the tests use
@@ -39,5 +41,4 @@ export SEED
 
 .PHONY: regress
 regress:
-	$(MAKE) sim BUILD_R=0
-	$(MAKE) sim BUILD_R=1
+	for build in $(REGRESS_BUILDS); do $(MAKE) sim BUILD_R=$$build || exit 1; done

@@ -7,6 +7,7 @@ TOPLEVEL_LANG ?= verilog
 TOPLEVEL := prs_dq
 COCOTB_TEST_MODULES := test_dq
 SEED ?= 7
+REGRESS_BUILDS := $(or $(BUILD_R),0 1)
 BUILD_R ?= 0
 LANES ?= 96
 export BUILD_R LANES
@@ -28,8 +29,9 @@ EXTRA_ARGS += $(SOURCES)/rtl/lint_waivers.vlt
 EXTRA_ARGS += +incdir+$(RTL_ROOT)/rtl/include $(CHECK_ARGS) -GBUILD_R=$(BUILD_R) -GLANES=$(LANES)
 EXTRA_ARGS += $(SPLIT_ARGS)
 
-# The model check and both builds run by default at the width LANES names,
-# each build with its own results file, and the first failure stops the run.
+# The model check and then the build BUILD_R names, or both builds when it is
+# not given, run by default at the width LANES names. Each build has its own
+# results file, and the first failure stops the run.
 .DEFAULT_GOAL := regress
 
 # Internal signals the tests use
@@ -48,5 +50,4 @@ model:
 	$(PYTHON) -m pytest -q -p no:cacheprovider test_dq_model.py
 
 regress: model
-	$(MAKE) sim BUILD_R=0
-	$(MAKE) sim BUILD_R=1
+	for build in $(REGRESS_BUILDS); do $(MAKE) sim BUILD_R=$$build || exit 1; done

@@ -1,6 +1,7 @@
 # Unit testbench of the table builder (cocotb on Verilator).
 # Without LANES the model check, then the 96-lane build D, 24-lane build D
-# and 96-lane build R models run, each in its own build.
+# and 96-lane build R models run, each in its own build. A BUILD_DIR given
+# then holds one subfolder per model.
 
 REPO := $(abspath ../../..)
 # Sources are named relative to this folder, so that a copy of the tree
@@ -10,11 +11,13 @@ PYTHON ?= python3
 
 ifeq ($(LANES),)
 
+config_dir = $(if $(BUILD_DIR),BUILD_DIR=$(BUILD_DIR)/unit_l$(1)_r$(2))
+
 .PHONY: all sim model
 all sim: model
-	$(MAKE) LANES=96 BUILD_R=0
-	$(MAKE) LANES=24 BUILD_R=0
-	$(MAKE) LANES=96 BUILD_R=1
+	$(MAKE) LANES=96 BUILD_R=0 $(call config_dir,96,0)
+	$(MAKE) LANES=24 BUILD_R=0 $(call config_dir,24,0)
+	$(MAKE) LANES=96 BUILD_R=1 $(call config_dir,96,1)
 
 model:
 	$(PYTHON) -m pytest -q -p no:cacheprovider test_tbl_model.py
