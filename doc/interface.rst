@@ -79,7 +79,9 @@ manager port drives LOCK, CACHE, PROT, QOS or REGION.
 
 Every AXI manager transfer is an INCR burst of 64-byte beats
 (``AxSIZE`` = 6) that does not cross a 4 KiB boundary. Weight bursts also do
-not cross a 1 KiB boundary.
+not cross a 1 KiB boundary. Weight and activation reads take at most 16 beats
+a burst, output writes at most 8 (one token's outputs of a row block, split
+where they cross 4 KiB), and descriptor reads and record writes one beat.
 
 AXI IDs
 ~~~~~~~
@@ -96,10 +98,10 @@ reader reserves room for its data before it sends a request.
 Registers
 ---------
 
-Every register is 32 bits at a 4-byte aligned offset. Reads and writes of an
-unmapped offset answer SLVERR, and a write to a read-only register answers
-SLVERR and changes nothing. Write strobes are honoured per byte on read-write
-registers. Reset values are zero unless given.
+Every register is 32 bits at a 4-byte aligned offset, and address bits 1:0 are
+not decoded. Reads and writes of an unmapped offset answer SLVERR, and a write
+to a read-only register answers SLVERR and changes nothing. Write strobes are
+honoured per byte on read-write registers. Reset values are zero unless given.
 
 .. list-table::
    :header-rows: 1
@@ -192,10 +194,12 @@ equal. Software must keep one slot free and must not write a slot between
 RING_DONE and RING_HEAD.
 
 While CTRL.ENABLE is 1 and the ring is not halted, the engine fetches every
-descriptor from RING_TAIL up to RING_HEAD, up to two ahead of the oldest job
-still running. Jobs complete and their records are written strictly in ring
-order. Clearing ENABLE stops the fetch of new descriptors. Jobs already
-fetched run to completion.
+descriptor from RING_TAIL up to RING_HEAD. It reads one descriptor at a time
+and only into a free job slot, and it has two, so at most two jobs are held:
+the oldest one not yet completed and the one after it. No descriptor is
+fetched while a held job has an error. Jobs complete and their records are
+written strictly in ring order. Clearing ENABLE stops the fetch of new
+descriptors. Jobs already fetched run to completion.
 
 Writes to RING_BASE_LO, RING_BASE_HI and RING_SIZE are accepted only while
 BUSY is 0. Such a write also sets RING_HEAD, RING_TAIL and RING_DONE to 0.
@@ -327,8 +331,9 @@ descriptor slot, in one beat with every strobe set.
      - zero
 
 The record of a successful job is written after every output write of the job
-has received its response. RING_DONE then advances past the slot, and
-IRQ_STATUS.DONE is set if the job's IRQ flag was set.
+has received its response. When the record's own write response returns,
+RING_DONE advances past the slot and IRQ_STATUS.DONE is set if the job's IRQ
+flag was set.
 
 Activations
 -----------
@@ -634,10 +639,11 @@ Ordering
 - A completion record is written after all its job's output responses, and
   records are written in ring order. The interrupt follows the record's
   write response.
-- A job without FENCE may read its activations and weights before earlier
-  jobs finish. Software may place a job's inputs in an earlier job's outputs
-  only with FENCE. Without it, the activation values read are unspecified.
-  Weights, descriptors and ring slots must not overlap any output.
+- Every job may read its weights before earlier jobs finish, FENCE or not,
+  and a job without FENCE its activations too. Software may place a job's
+  activations in an earlier job's outputs only with FENCE. Without it, the
+  activation values read are unspecified. Weights, descriptors and ring slots
+  must not overlap any output.
 - The order of output write bursts within a row block, their lengths, and the
   order of reads between the ports are free.
 
@@ -659,10 +665,12 @@ Registers meeting in one cycle
 Reset
 -----
 
-rst_n resets the whole block. While rst_n is low, and for the cycles the
-internal synchronizer takes to release it, every ready and valid output is
-low, so no port accepts a transfer. The AXI peers share the reset, so a reset
-with transactions outstanding resets them too, and the first job after reset
+rst_n resets the whole block. It is asserted asynchronously and released
+through a two-stage synchronizer, so the block leaves reset on the second
+rising edge of ``clk`` after rst_n rises and its ready outputs rise on the
+third. Until then every ready and valid output is low, so no port accepts a
+transfer. The AXI peers share the reset, so a reset with transactions
+outstanding resets them too, and the first job after reset
 sees nothing of the old traffic. Registers return to their reset values, so
 the ring must be set up again. The first register access may be sent in the
 first cycle after rst_n rises and is accepted once the synchronizer releases

@@ -103,7 +103,7 @@ loaded).
      - seq to act
      - slot, once per job, after FENCE has been met
    * - ``prs_seq_tc_dec_*``, ``_tbl_``, ``_lut_``, ``_dq_``, ``_cor_``
-     - seq to each unit
+     - seq to each unit (``_cor_`` in build R only)
      - tile command ``[PRS_TC_W-1:0]``, in stream order
 
 The tiler pushes one tile command into all consumer queues in the same
@@ -144,12 +144,13 @@ Flush
 
 After an error, and once every earlier row block and job has finished, the
 sequencer raises ``prs_seq_flush_req``. The weight fetch, activation unit and
-dequantize then issue no new AXI request, keep accepting responses and
-discard read data. Each reports ``prs_<unit>_idle`` once nothing it issued is
+dequantize then issue no new AXI request, keep accepting responses and discard
+read data. Each reports ``prs_<unit>_idle`` once nothing it issued is
 outstanding and no write burst is half sent. When all three are idle, the
-sequencer pulses ``prs_seq_flush`` for one cycle, and every unit returns its
-control state to the reset values. No job is then in flight, so every
-resource is free.
+descriptor fetch is idle and no committed row block still waits for its
+status, the sequencer pulses ``prs_seq_flush`` for one cycle, and every unit
+returns its control state to the reset values. No job is then in flight, so
+every resource is free.
 
 Data streams
 ------------
@@ -189,6 +190,17 @@ Data streams
    * - ``prs_lut_sp_*``, ``prs_dq_credit``
      - lut to dq, dq to lut
      - span bundles (pulse, credit controlled), one credit per bundle freed
+   * - ``prs_act_base``, ``prs_act_tokens``
+     - act to tbl
+     - per job slot: scratchpad base (16 bits), complete tokens (4 bits)
+   * - ``prs_act_absmax``
+     - act to dq
+     - per job slot and token: absmax as BF16 bits, sign 0 (16 bits)
+   * - ``prs_act_tsum``
+     - act to cor
+     - per job slot and token: sum of q (24 bits, no reset)
+
+The last three rows are levels held per job slot, with no valid or ready.
 
 Lane rows
 ~~~~~~~~~
@@ -210,10 +222,13 @@ entry i in bits ``10i-1:10i-10``. With ``rep`` set the write also goes to
 lanes L+32 and L+64. The builder writes all 96 lanes of every table, with q
 forced to zero for elements at or past K.
 
-The builder writes the tables of consecutive passes into banks 0, 1, 0, ...
-(one pass is one tile for one token) and pulses ``prs_tbl_tdone`` when a bank
-is complete. The array pulses ``prs_lut_trel`` when the last lane row of a pass
-has read its tables. The builder starts with two free banks.
+The builder writes one table per pass (one pass is one tile for one token)
+and pulses ``prs_tbl_tdone`` when it is complete. The array pulses
+``prs_lut_trel`` when the last lane row of a pass has read its tables. The
+builder counts two table banks as credits, starting with both free, spends
+one on each pass it starts and gets one back with each release. The table
+write carries no bank, because the array takes tables in the order they
+complete (see Lookup tables).
 
 Spans
 ~~~~~
@@ -277,8 +292,8 @@ buffer, and each read then ANDs the bytes with one-hot lines decoded from its
 reads zero. With this store ``make synth UNIT=cor BUILD_R=1`` gave the unit
 54,418 cells at both widths (``LANES`` 24 and 96), of which ``prs_cor_slice``
 took 26,914, measured before ``prs_ram_sp_keep`` and before the offset store
-became a ``prs_entry_store``. The 24-lane run on the tree with
-``prs_ram_sp_keep`` gave 53,632 cells.
+became a ``prs_entry_store``. On the tree with ``prs_ram_sp_keep``,
+``make synth UNIT=cor LANES=24 BUILD_R=1`` gave 53,632 cells.
 
 Correction entries. Entry j (bits ``ACC_W*j`` upward) is the correction of
 lane third j, a two's complement fixed-point value with 9 fraction bits:
@@ -296,7 +311,9 @@ there. The unit handles one row's four residuals per cycle, so a packed
 tile runs at a third of a lane row per cycle when RESIDUALS is set. It keeps
 offsets and residuals of two tiles, taken from ``prs_dec_of_*`` and
 ``prs_dec_rs_*`` in tile order, and the token sums S from
-``prs_act_tsum``.
+``prs_act_tsum``. Entries leave through a 12-entry output queue, and a lane
+row is issued only while the queue, counting the lane rows still in the
+pipeline, has an entry free for it.
 
 Offsets are stored 32 to a word, even words in one RAM bank and odd words
 in the other, so the three offsets of a lane row, which may straddle two
@@ -415,9 +432,9 @@ order, and addresses wrap at 65,536. A job's region is B * K rounded up to
 whole 32-byte words, and the next job's base is the end of that region, so
 every base is a multiple of 32. ``prs_act_tokens`` counts the complete tokens
 of each slot, and the table builder starts a pass of token t only when that
-count is above t. After the last pass of the job's last tile the builder
-frees the job's region, B * K rounded up to whole words, with one
-``prs_tbl_free_*`` pulse, and the activation unit then reuses it.
+count is above t. When it issues the last scratchpad read of the job's last
+tile, the builder frees the job's region, B * K rounded up to whole words,
+with one ``prs_tbl_free_*`` pulse, and the activation unit then reuses it.
 
 The rounding is needed because the scratchpad RAM has no byte enables. The
 writer's last word of a job holds stale bytes past the job's end, and they
@@ -516,15 +533,15 @@ Tile buffer
 ~~~~~~~~~~~
 
 The array keeps two tiles in two halves of a buffer made of two single-port
-banks, one for even and one for odd lane rows. The decoder writes a tile into
-the half its tile command was given, through a two-entry write queue. The
-queue head is written when no read uses its bank in that cycle, because a read
-always wins. The first pass of a tile reads a lane row only after it has
-reached the RAM, and every later pass replays the whole tile. A lane row may
-enter the array in the cycle its write lands, since its read comes a cycle
-later. The first pass then follows the writer at one lane row per cycle. Had
-it waited a further cycle, the read two rows behind the writer would take the
-write's bank every third cycle.
+banks of 256 lane rows, one for even and one for odd lane rows, 48 KiB in all.
+The decoder writes a tile into the half that took its tile command, through a
+two-entry write queue. The queue head is written when no read uses its bank in
+that cycle, because a read always wins. The first pass of a tile reads a lane
+row only after it has reached the RAM, and every later pass replays the whole
+tile. A lane row may enter the array in the cycle its write lands, since its
+read comes a cycle later. The first pass then follows the writer at one lane
+row per cycle. Had it waited a further cycle, the read two rows behind the
+writer would take the write's bank every third cycle.
 
 These rules were checked with a cycle-by-cycle model of the buffer (tiles of
 up to four lane rows, three passes, both halves) and are needed for it to
@@ -594,20 +611,21 @@ from there.
 Reorder buffer
 ~~~~~~~~~~~~~~
 
-Burst k of the weight stream takes ID k mod 4 and reorder slot k mod 32. It
-is issued only when that slot has drained and fewer than 16 bursts are still
-waiting for their last beat, so each ID's queue reduces to a lap count. R
-beats are written at (slot, beat) through two beat-parity banks with a
-two-entry skid each, and the drain reads the head slot in issue order. The
-weight fetch counts the beats of each burst itself. RLAST is only checked by
-an assertion. A beat can be drained once it has passed the R register and is
-neither in the write stage nor in its bank's skid. The drain slot is the
-oldest busy one, so while its burst is still arriving, its ID's beat count
-says which of its beats have passed. Each beat keeps only bit 1 of its RRESP,
-because the decoder reads no other, so an error beat reaches the decoder as
-SLVERR. ``prs_wf_idle`` means that no burst is outstanding on the port.
-It is registered, so it follows the last beat by one cycle. A flush does not
-wait for the drain, and beats not yet drained are discarded.
+Burst k, counted from reset or the last flush across jobs, takes ID k mod 4
+and reorder slot k mod 32. It is issued only when that slot has drained and
+fewer than 16 bursts are still waiting for their last beat, so each ID's queue
+reduces to a lap count. R beats are written at (slot, beat) through two
+beat-parity banks with a two-entry skid each, and the drain reads the head
+slot in issue order. The weight fetch counts the beats of each burst itself.
+RLAST is only checked by an assertion. A beat can be drained once it has
+passed the R register and is neither in the write stage nor in its bank's
+skid. The drain slot is the oldest busy one, so while its burst is still
+arriving, its ID's beat count says which of its beats have passed. Each beat
+keeps only bit 1 of its RRESP, because the decoder reads no other, so an error
+beat reaches the decoder as SLVERR. ``prs_wf_idle`` means that no burst is
+outstanding on the port. It is registered, so it follows the last beat by one
+cycle. A flush does not wait for the drain, and beats not yet drained are
+discarded.
 
 A bank has one port, so a beat in the write stage and a drain read of the
 same bank conflict. The drain wins, and the beat waits in its bank's skid.
