@@ -602,6 +602,11 @@ engine reports the first error in that order.
      - AXI error response on a completion record write
      - record address
 
+An AXI error response is SLVERR or DECERR. No access of the engine is
+exclusive, so EXOKAY from a peer breaks the protocol and its outcome is not
+specified. The activation reader and the record writer take it as an error
+response, and the other readers as OKAY.
+
 Within one weight or activation beat an error response ranks before any
 content of the beat. Within a beat, codes rank by byte address. A five-trit
 byte is checked when it holds a trit of a group of the part, even if its
