@@ -119,8 +119,11 @@ and the step fails when an outcome differs from the table
 ccache across the builds of one run.
 
 A unit testbench run fails when a test of its module has no result or was
-skipped, and `BUILD_DIR` names its build folder. A top-level test fails when
-its simulator exits with a non-zero status, even after recording a pass.
+skipped, and `BUILD_DIR` names its build folder. The decoder and dequantize
+testbenches run only the build that `BUILD_R` names, or both when it is not
+given. Without `LANES`, the correction unit and table builder testbenches put
+each configuration in its own subfolder of `BUILD_DIR`. A top-level test fails
+when its simulator exits with a non-zero status, even after recording a pass.
 
 `make -C dv/tb` runs the top-level suite on its own. It collects the tests of
 every `dv/tb/test_*.py` module, and the `test_build_r*` modules only for
