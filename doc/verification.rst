@@ -1522,26 +1522,101 @@ again first when the netlist is older than the RTL. The cells come from the
 platform's RVT models, read where the flow keeps them, and the SRAM macros
 from our own ``dv/gate/fakeram7_256x256.v``, whose read data is valid only
 in the cycle after a read and X on every other cycle, writes included. The
-testbench imports the top-level environment and the transaction model.
+testbench imports the top-level environment and the transaction model, and
+each test runs in its own simulator process. Icarus ignores the cells'
+timing, so these runs check function and X behaviour, not timing.
 
-- ``test_gate_two_bit_job`` runs one batch-1 two-bit job (K = 384, N = 32,
-  per-row scales) from the ring to its BF16 outputs and checks the whole
-  memory image, the completion record, every register and the interrupt
-  against the model, and every output against the float64 reference.
-- ``test_gate_reset_from_x`` starts with every flop at X, holds ``rst_n`` low
-  for eight cycles and then watches 400 cycles. Every AXI ready and valid
-  output and ``irq`` must be 0 or 1 one picosecond after every clock edge,
-  and every ready and valid output must be low while ``rst_n`` is low.
+.. list-table::
+   :header-rows: 1
 
-On the netlist of the shipped RTL (205,288 instances, ``make gate``) both
-tests passed, the job in 67 s and the reset test in 26 s as cocotb counts
-them, and on the netlist of the tree before the registered room test
-(211,710 instances) in 179 s and 47 s. Icarus ignores the cells'
-timing, so these runs check function and X behaviour, not timing. The reset
-test was shown to fail on a copy of the netlist with the reset of the
-``s_axil_wready`` flop tied off. On the netlist of the tree before the RAM
-readers were fixed, the job test failed with X in every output byte, from
-the 24-lane activation beat buffer using a RAM word after its read cycle.
+   * - Test
+     - Stimulus
+   * - ``test_gate_two_bit_job``
+     - one job of batch 1, K = 384, N = 32, two-bit packing, per-row scales
+   * - ``test_gate_three_of_four_group_batch``
+     - one job of batch 3 (tile replay), K = 450 (slices of 384 and 66
+       elements, a last scale group 66 wide), N = 37 (two lane rows, the
+       second partly filled), three-of-four packing, per-group scales
+   * - ``test_gate_reset_mid_job``
+     - a five-trit job of batch 4 (K = 1,024, N = 64) reset in the first
+       cycle that has a weight burst outstanding and an activation read open,
+       then the ring set up again and a five-trit job of batch 2 (K = 200,
+       N = 50) with per-tensor scales
+   * - ``test_gate_reset_from_x``
+     - every flop at X, ``rst_n`` low for eight cycles, then 400 cycles with
+       idle peers (valids low, readies high, data inputs undriven)
+
+Every job is checked as in the top-level suite: the whole memory image, the
+completion record, every register and the interrupt against the model, and
+every output against the float64 reference. After the reset in
+``test_gate_reset_mid_job`` the registers are also compared with the model
+before the ring is set up again.
+
+In the three job tests a control watch starts at the first fall of
+``rst_n`` and samples the outputs one picosecond after every clock edge,
+through every reset and every job. Every AXI ready and valid output and
+``irq`` must be 0 or 1 at every sample. The ID, address, length, size and
+burst of an address channel, WSTRB and WLAST, and the AXI4-Lite responses
+must be 0 or 1 at every sample where the channel's valid is high. These
+field registers have no reset and hold X until their first transfer, which
+AXI allows, so the watch only counts such samples and logs them. The first
+sample that breaks a rule fails the test. The reset watch of the top-level
+environment also requires every ready and valid output to be low while
+``rst_n`` is low, and ``test_gate_reset_from_x`` makes the same checks with
+its own samples.
+
+The data port RAM model converts a whole W beat to an integer, so the
+testbench hands it each beat with the byte lanes whose strobe is low set to
+0, and fails the test on X or Z in a written lane, in WSTRB or in WLAST.
+The netlist drives X in some of those lanes. Before the testbench cleared
+them, ``test_gate_three_of_four_group_batch`` stopped in the RAM model at
+the last beat of a token, with strobes on bytes 0 to 9 (rows 32 to 36) and X
+in bytes 32 to 63 (rows 48 to 63, past the job's second and last lane row).
+With the lanes cleared it found three such beats of seven, one per token.
+The unwritten rows 50 to 63 of the N = 50 job, which lie inside its third
+lane row, were never X.
+
+.. list-table:: ``make gate`` on the 205,288-instance netlist, two tests at a time on a shared eight-core machine
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Simulated
+     - Wall time
+   * - ``test_gate_two_bit_job``
+     - pass
+     - 1,319 ns
+     - 95 s
+   * - ``test_gate_three_of_four_group_batch``
+     - pass
+     - 2,533 ns
+     - 234 s
+   * - ``test_gate_reset_mid_job``
+     - pass
+     - 2,083 ns
+     - 163 s
+   * - ``test_gate_reset_from_x``
+     - pass
+     - 816 ns
+     - 35 s
+
+The wall times are those cocotb reports for each test. The whole run took
+5.9 minutes with two jobs, beside a layout run, a synthesis run and other
+simulations (load average about 14). The netlist was synthesized from the shipped RTL before the
+decoder named its input buffer depth, a change that leaves its value at 2.
+On the netlist of the tree before the registered room test (211,710
+instances) the first and last tests passed in 179 s and 47 s.
+
+The reset test was shown to fail on a copy of the netlist with the reset
+of the ``s_axil_wready`` flop tied off. The control watch failed
+``test_gate_two_bit_job`` at 69 ns with ``m_axi_d_rready is X`` on a copy
+whose ``m_axi_d_rready`` buffer was given X while ``m_axi_d_arvalid`` is
+high. The lane check failed the same test at its first W beat (``X or Z
+in written byte lanes [0]``) on a copy that drives bit 0 of
+``m_axi_d_wdata`` X while ``m_axi_d_wvalid`` is high. On the netlist of the
+tree before the RAM readers were fixed, the job test failed with X in every
+output byte, from the 24-lane activation beat buffer using a RAM word after
+its read cycle.
 
 Planted test bugs
 -----------------
