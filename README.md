@@ -89,7 +89,7 @@ make coverage
 | `make test-top-full` | every top-level test on every model, outside CI |
 | `make synth` | full-size synthesis and static timing on ASAP7 (Synthesis and timing) |
 | `make pnr` | layout of each unit at `LANES` = 24 with the stock OpenROAD flow, outside CI (see Physical design) |
-| `make gate` | the synthesized 24-lane netlist in Icarus: one two-bit job from the ring, and a reset from X, outside CI |
+| `make gate` | the synthesized 24-lane netlist in Icarus: three jobs (two-bit; three-of-four with per-group scales at batch 3; five-trit after a reset in mid-job) and a reset from X, with every control output watched for X, outside CI |
 | `make model` | Murphi models of the reorder buffer and tile buffer (needs the `rumur` package) |
 | `make mutants` | every planted test bug of `dv/mutants/mutants.tsv`, each on a copy |
 | `make mutants-prove` | the eqy proofs of the planted test bugs marked equivalent |
@@ -218,7 +218,7 @@ figures are the requirement's.
 | Full-size synthesis, LANES = 96, build R, ASAP7 WC, 575 MHz, older tree (see below) | no negative setup slack | +68.1 ps, 531,877 instances, 34 SRAM macros | `make synth BUILD_R=1` |
 | Synthesis of the layout configuration, LANES = 24, build R, shipped RTL | no negative setup slack | +174.2 ps, 273,016 instances, 34 SRAM macros | `make synth LANES=24 BUILD_R=1` |
 | Largest unit of the 24-lane engine | at most about 60,000 cells, to be laid out alone | 55,149 (array, build R), 53,632 (correction unit, build R), 50,985 (array, build D), unit runs on the tree with `prs_ram_sp_keep` | `make synth UNIT=lut LANES=24 BUILD_R=1`, `make synth UNIT=cor LANES=24 BUILD_R=1`, `make synth UNIT=lut LANES=24` |
-| Gate-level job and reset from X, 24-lane netlist | pass | both pass (job 67 s, reset 26 s, 205,288-instance netlist of the shipped RTL) | `make gate` |
+| Gate-level jobs and resets, 24-lane netlist | pass | all four tests pass (95 s, 234 s, 163 s and 35 s on the 205,288-instance netlist of the shipped RTL) | `make gate` |
 | Layout, every unit at LANES = 24 | every net routed, no DRC, no negative setup or hold slack at WC and BC | not met, see Physical design | `make pnr` |
 
 The weight port figure cannot reach 90 % under these stalls. The first beat
@@ -322,8 +322,13 @@ the flow times are of that machine.
   on `prs_dq_issue`) were run on copies of the tree and have no script in
   it, so they cannot be repeated from the repository. Only the planted-bug
   proofs (`make mutants-prove`) and `make formal` are scripted.
-- The gate-level tests run without delays (Icarus ignores the cells' timing),
-  on one job shape, and the reset test drives idle peers. They are outside CI.
+- The gate-level tests run without delays (Icarus ignores the cells' timing)
+  on three small job shapes at 24 lanes, and the mid-job reset comes at the
+  first activation read, so no gate-level reset meets output writes. AXI
+  address and control fields are checked for X only while their valid is
+  high. The netlist drives X in W byte lanes whose strobe is low, which AXI
+  allows, and the testbench clears them before its RAM model. The tests are
+  outside CI.
 - The gearbox proof is unbounded at 24 lanes. At 96 lanes its queue fact
   (the watched group's queue place holds its tag) stays undecided at the
   600 s limit, so the lane-row stage rests on it and only the bounded run to
