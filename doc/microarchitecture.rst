@@ -475,8 +475,9 @@ the running sum form the token sums, which land two cycles after the token's
 last group. Each token's sum is a ``prs_gated_reg`` of its own and has no
 reset. A sum is written before its token's count rises, which
 ``a_tsum_before_count`` asserts. The correction unit loads the sums of a
-pass when the pass starts (``mult0`` and ``mult1`` in ``prs_cor``), and no
-assertion checks that they were written by then.
+pass when the pass starts (``mult0`` and ``mult1`` in ``prs_cor``), and
+``a_tsum_written`` asserts that they were written for the pass's own job by
+then.
 
 With 96 lanes, the q values of a beat go into a q buffer of 512 entries in
 two single-port banks, and the writer takes one entry per cycle. With 24

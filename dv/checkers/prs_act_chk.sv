@@ -40,6 +40,9 @@ module prs_act_chk #(
     input wire [       2:0] prs_act_token_s3,
     input wire [      15:0] prs_act_absmax_done,
     input wire [      15:0] prs_act_tsum_done,
+    input wire              tsum_write,
+    input wire [       3:0] tsum_index,
+    input wire [       3:0] prs_act_accept_batch,
     input wire              prs_act_q_push,
     input wire              prs_act_q_room,
     input wire              prs_act_buf_push,
@@ -246,6 +249,41 @@ module prs_act_chk #(
       {prs_act_slot_s3, prs_act_token_s3}
   )]);
 
+  // TOKEN SUMS WRITTEN
+  // The sums have no reset, so their writes are tracked here. A slot's bits
+  // clear when it takes its next job. A write in that same cycle counts for
+  // the new job, so the job's own write of that token fails a_tsum_once.
+  reg [15:0] tsum_written;
+  reg [3:0] slot_batch[0:1];  // batch of the slot's job
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tsum_written  <= 16'd0;
+      slot_batch[0] <= 4'd0;
+      slot_batch[1] <= 4'd0;
+    end else if (prs_seq_flush) begin
+      tsum_written  <= 16'd0;
+      slot_batch[0] <= 4'd0;
+      slot_batch[1] <= 4'd0;
+    end else begin
+      if (prs_act_accept) begin
+        tsum_written[prs_seq_act_slot*8+:8] <= 8'd0;
+        slot_batch[prs_seq_act_slot] <= prs_act_accept_batch;
+      end
+      if (tsum_write) begin
+        tsum_written[tsum_index] <= 1'b1;
+      end
+    end
+  end
+
+  a_tsum_once :
+  assert property (@(posedge clk) disable iff (!rst_n || prs_seq_flush)
+      tsum_write |-> !tsum_written[tsum_index]);
+
+  a_tsum_in_batch :
+  assert property (@(posedge clk) disable iff (!rst_n || prs_seq_flush)
+      tsum_write |-> ({1'b0, tsum_index[2:0]} < slot_batch[tsum_index[3]]));
+
   genvar slot;
   generate
     for (slot = 0; slot < 2; slot = slot + 1) begin : g_slot
@@ -258,6 +296,14 @@ module prs_act_chk #(
       assert property (@(posedge clk) disable iff (!rst_n || prs_seq_flush) ((count != $past(
           count
       )) && (count != 4'd0)) |-> prs_act_tsum_done[slot*8+{28'd0, count}-1]);
+
+      // The done bits above are the unit's own, so the count is also held
+      // against the writes seen here.
+      wire [7:0] counted = 8'((9'd1 << count) - 9'd1);
+
+      a_count_has_sums :
+      assert property (@(posedge clk) disable iff (!rst_n || prs_seq_flush)
+          (counted & ~tsum_written[slot*8+:8]) == 8'd0);
     end
   endgenerate
 
@@ -302,6 +348,9 @@ bind prs_act prs_act_chk #(
     .prs_act_token_s3      (prs_act_token_s3),
     .prs_act_absmax_done   (prs_act_absmax_done),
     .prs_act_tsum_done     (prs_act_tsum_done),
+    .tsum_write            (u_quant.tsum_write),
+    .tsum_index            (u_quant.index_s12),
+    .prs_act_accept_batch  (prs_act_accept_batch),
     .prs_act_q_push        (prs_act_q_push),
     .prs_act_q_room        (prs_act_q_room),
     .prs_act_buf_push      (prs_act_buf_push),

@@ -342,9 +342,14 @@ the flow times are of that machine.
   with results recorded on the reorder buffer's three-entry skids and none on
   its two-entry skids. The tile buffer's proof is unbounded at a 4-bit lane
   row index. No proof covers liveness.
-- The activation unit's per-token sums (`prs_act_tsum`) have no reset, and no
-  assertion checks that the correction unit never loads an unwritten sum at
-  the start of a pass. Only the write side is asserted (`a_tsum_before_count`).
+- The activation unit's per-token sums (`prs_act_tsum`) have no reset, so
+  their use is asserted in the bound checkers. Each sum is written once per
+  job and before its token is counted (`a_tsum_once`, `a_count_has_sums`). In
+  build R every per-row or per-tensor pass loads the sum of its own token,
+  written for its own job since the last reset or flush (`a_tsum_entry`,
+  `a_tsum_written`, `a_tsum_loaded`). These load checks bind to `prs_top`, so
+  they run in the top-level build R suites and not in the correction unit
+  testbench, which drives the sums itself.
 - The 96-lane build R synthesis was not repeated on the shipped RTL. Its
   figure (+68.1 ps) predates the RTL changes after `prs_ram_sp_keep`. Hold
   is printed but not judged by `make synth`.
