@@ -535,3 +535,25 @@ use the same columns.
        24 lanes in ``make test-top-l24-full``),
        ``a_write_first`` and ``a_read_not_behind_b`` in the register
        checker
+   * - CR-34
+     - The drain check of the top-level environment looked for unanswered
+       output writes only among bursts issued since its previous check, so
+       an output burst left open across a check would have passed.
+     - low
+     - The check takes every output burst of the reset epoch that is still
+       open when an error record is issued.
+     - every top-level error test; a probe that held one output response
+       open across a check failed with the new check and passed with the
+       old one
+   * - CR-35
+     - The per-token sums, the per-tensor offsets, the offset and residual
+       stores and the correction unit's pass operands have no reset, and no
+       assertion showed that a read found a value written for its own job.
+     - medium
+     - Checker-side written bits per entry, cleared on reset, flush and
+       reuse, back ``a_tsum_written``, ``a_tsum_loaded``,
+       ``a_tensor_offset_written``, ``a_offset_written``,
+       ``a_residual_written`` and ``a_mult_free``.
+     - the top-level build R suites (the load checks bind to ``prs_top``),
+       the activation and correction unit testbenches, each assertion shown
+       to fire on a planted fault in a copy of the tree
