@@ -154,10 +154,9 @@ Test plan
        trit +1, the bound checkers ``prs_*_bound_chk`` on every accumulator
        and partial sum (limits in the microarchitecture note, "Accumulator
        bounds"),
-       ``make formal`` (no weight beat lost, duplicated or reordered: unbounded
-       through the weight fetch, the tile buffer and the gearbox at 24 lanes,
-       unbounded at 96 lanes but for the gearbox queue, and bounded through the
-       decoder), ``make model`` (reorder and tile buffer
+       ``make formal`` (no weight beat lost, duplicated or reordered:
+       unbounded through the weight fetch, the tile buffer, the decoder and
+       the gearbox), ``make model`` (reorder and tile buffer
        protocols)
 
 Scratchpad boundaries
@@ -376,8 +375,8 @@ Both harnesses draw tiles of 1 to 4 rows and 1 to 96 groups per row in any
 packing, and the decoder harness adds zero or one scale beat per tile. Up to
 seven tiles follow each other after reset. Valid and ready are free on every
 stream, a held command or beat stays unchanged, and there is no flush. The
-decoder harness builds its own legal beats, in which every group is four zero
-trits except the two tagged groups. The first tag has +1 as its first trit and
+decoder harness builds its own legal beats (``prs_dec_formal_beat.sv``), in
+which every group is four zero trits except the two tagged groups. The first tag has +1 as its first trit and
 the second -1. The gearbox harness feeds free values into the lanes past the
 pushed count.
 
@@ -464,7 +463,7 @@ Gearbox induction
 
 The gearbox properties are proved by k-induction (``smtbmc bitwuzla``, sby
 depth 2) with strengthening invariants in ``prs_dec_gearbox_invariants.svh``.
-The harness parameter ``STAGE`` splits them in four proofs. Each stage
+The harness parameter ``STAGE`` splits them in five proofs. Each stage
 assumes the facts of the stages before it, which is sound because those
 stages show that every reachable state meets them.
 
@@ -478,9 +477,10 @@ stages show that every reachable state meets them.
      - the harness counters agree with the gearbox: tile count equals tiles
        started less tiles finished, the shape slots and their pointers hold
        the started tiles not yet finished, the registered need of the head
-       sub-row and of the next shape, the rows left, the queue count equals
-       the groups pushed less the groups taken (``i_queue_count``), and the
-       tags and the watched group lie inside their tiles
+       sub-row and of the next shape, and neither need above ``LANES``
+       (``i_need_range``), the rows left, the queue count equals the groups
+       pushed less the groups taken (``i_queue_count``), and the tags and the
+       watched group lie inside their tiles
      - the push rules
    * - 1, place facts
      - the watched group is in the queue exactly while the counts say so,
@@ -489,10 +489,15 @@ stages show that every reachable state meets them.
        ones the harness counts (``i_row_position``, ``i_skid_behind``), and
        ``a_tag_order``, ``a_row_from_tile`` and ``a_row_tile_end``
      - stage 0
+   * - 5, shift lemmas
+     - a queue place that stays through a pop moves down by the pop and keeps
+       its first trit (``l_shift_pop``), and a pushed lane lands at the kept
+       count plus its lane (``l_shift_push``)
+     - the push rules
    * - 2, queue fact
      - the queue place of the watched group holds its tag, or no tag when it
        is neither tagged group (``i_watch_queue``)
-     - stages 0 and 1
+     - stages 0, 1 and 5
    * - 3, lane-row facts
      - the watched group shows its tag in its lane of the offered lane row,
        the skid and the sub-rows built so far, the watched lane shows no tag
@@ -509,8 +514,72 @@ of every queue place against a harness copy of the queue, and it did not
 finish within the time limit at either width. Stage 4 has the whole-row checks
 alone and is used for the bounded runs and the covers.
 
+The shift lemmas hold in every state, not only in reachable ones, so stage 5
+is an induction of depth 1 with no assumption beyond the harness's own, which
+checks them on an arbitrary state. They take the shifters of the 192-place
+queue out of stage 2. Without them the 96-lane queue stage passed in 526 s
+on the current tree (it had stopped undecided at the 600 s limit in earlier
+runs), and with them it takes under a minute.
+
+Decoder induction
+~~~~~~~~~~~~~~~~~
+
+The decoder harness proves its push checks by k-induction as well
+(``smtbmc bitwuzla``, sby depth 2), with invariants in
+``prs_dec_invariants.svh``. The harness parameter ``INVARIANTS`` selects the
+stage, and 0 builds the harness for the bounded runs and the covers.
+
+The harness records each beat the decoder accepts beside the input buffer
+entry it goes to: its stream place (tile, scale beat taken, weight beat
+index) and the inputs of the beat builder (``prs_dec_formal_beat.sv``), the
+module that builds the harness's legal beats. The word check then compares
+the entry with a second builder on the recorded inputs, so the 512-bit
+compare needs no reasoning about how the inputs were derived.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Proves
+     - Assumes
+   * - 1, control facts
+     - the input buffer's pointers and count (``i_buffer``), the recorded
+       places run from the decoder's place in the current tile to the
+       stream's next beat, one step apart (``i_order``), each entry's
+       recorded builder inputs are those of its place (``i_records``), the
+       tile commands taken are the current tile, the next one and the tiles
+       pushed (``i_tiles``), the current tile's registers hold its command
+       (``i_cur_fields``), its groups and weight beats left, sub-beat and
+       first flag agree with the groups pushed (``i_cur_progress``), the
+       held next command is the last tile taken (``i_nxt``), every tile taken
+       is legal (``i_tiles_legal``), and the stream's place is consistent
+       (``i_stream``)
+     - the data facts of the cycle before
+   * - 2, data facts
+     - each entry holds the beat its recorded inputs build (``i_words``),
+       the decoder is neither stopped nor draining and its status code is
+       clean (``i_clean``), and a beat at the head of the current tile raises
+       no error (``i_no_error``)
+     - the control facts of every cycle
+   * - 3, push checks
+     - ``a_push_ready``, ``a_push_count``, ``a_push_first``,
+       ``a_push_shape``, ``a_push_tags`` and ``a_status_clean``
+     - the control and data facts
+
+Stage 1 leans only on earlier cycles of stage 2, so by induction over the
+cycles every reachable state meets both sets of facts, and stage 3 then holds
+on every reachable state. The invariants are written for ``BUILD_R`` = 0 and
+no flush, as the harness is.
+
 Results
 ~~~~~~~
+
+Every task of both harnesses was first run again, unchanged, on the current
+RTL, whose decoder buffers are ``prs_gated_fifo`` instances. All nineteen
+passed, at the depths and cover steps recorded before, and the 96-lane queue
+stage, which had stopped undecided at 600 s, passed in 526 s. The shift
+lemmas, the need range and the decoder stages were then added, and the table
+gives the results of the present harnesses. The earlier column is that rerun.
 
 .. list-table::
    :header-rows: 1
@@ -521,169 +590,250 @@ Results
      - Depth
      - Result
      - Time
+     - Earlier harness
    * - ``gearbox_shape_l96``
      - 96
      - ``smtbmc bitwuzla`` k-induction, stage 0
      - 2
      - pass, unbounded
-     - 130 s
+     - 57 s
+     - 47 s
    * - ``gearbox_shape_l24``
      - 24
      - ``smtbmc bitwuzla`` k-induction, stage 0
      - 2
      - pass, unbounded
-     - 120 s
+     - 33 s
+     - 44 s
    * - ``gearbox_place_l96``
      - 96
      - ``smtbmc bitwuzla`` k-induction, stage 1
      - 2
      - pass, unbounded
-     - 177 s
+     - 74 s
+     - 65 s
    * - ``gearbox_place_l24``
      - 24
      - ``smtbmc bitwuzla`` k-induction, stage 1
      - 2
      - pass, unbounded
-     - 165 s
+     - 91 s
+     - 78 s
+   * - ``gearbox_shift_l96``
+     - 96
+     - ``smtbmc bitwuzla`` k-induction, stage 5
+     - 1
+     - pass, every state
+     - 13 s
+     - new
+   * - ``gearbox_shift_l24``
+     - 24
+     - ``smtbmc bitwuzla`` k-induction, stage 5
+     - 1
+     - pass, every state
+     - 3 s
+     - new
    * - ``gearbox_queue_l96``
      - 96
      - ``smtbmc bitwuzla`` k-induction, stage 2
      - 2
-     - undecided, stopped at the time limit
-     - 601 s
+     - pass, unbounded
+     - 59 s
+     - 526 s
    * - ``gearbox_queue_l24``
      - 24
      - ``smtbmc bitwuzla`` k-induction, stage 2
      - 2
      - pass, unbounded
-     - 67 s
+     - 26 s
+     - 48 s
    * - ``gearbox_rows_l96``
      - 96
      - ``smtbmc bitwuzla`` k-induction, stage 3
      - 2
-     - pass, unbounded if stage 2 holds
-     - 28 s
+     - pass, unbounded
+     - 22 s
+     - 40 s
    * - ``gearbox_rows_l24``
      - 24
      - ``smtbmc bitwuzla`` k-induction, stage 3
      - 2
      - pass, unbounded
-     - 23 s
+     - 12 s
+     - 31 s
    * - ``gearbox_bmc_l96``
      - 96
      - ``abc bmc3``, stage 4
      - 6
      - pass
-     - 205 s
+     - 76 s
+     - 145 s
    * - ``gearbox_bmc_l24``
      - 24
      - ``abc bmc3``, stage 4
      - 8
      - pass
-     - 217 s
+     - 82 s
+     - 72 s
    * - ``gearbox_cover_l96``
      - 96
      - ``smtbmc yices`` cover, stage 4
      - 24
      - every cover reached
-     - 22 s
+     - 8 s
+     - 8 s
    * - ``gearbox_cover_l24``
      - 24
      - ``smtbmc yices`` cover, stage 4
      - 24
      - every cover reached
-     - 11 s
+     - 7 s
+     - 6 s
+   * - ``front_control_l96``
+     - 96
+     - ``smtbmc bitwuzla`` k-induction, stage 1
+     - 2
+     - pass, unbounded
+     - 100 s
+     - new
+   * - ``front_control_l24``
+     - 24
+     - ``smtbmc bitwuzla`` k-induction, stage 1
+     - 2
+     - pass, unbounded
+     - 111 s
+     - new
+   * - ``front_data_l96``
+     - 96
+     - ``smtbmc bitwuzla`` k-induction, stage 2
+     - 2
+     - pass, unbounded
+     - 45 s
+     - new
+   * - ``front_data_l24``
+     - 24
+     - ``smtbmc bitwuzla`` k-induction, stage 2
+     - 2
+     - pass, unbounded
+     - 45 s
+     - new
+   * - ``front_push_l96``
+     - 96
+     - ``smtbmc bitwuzla`` k-induction, stage 3
+     - 2
+     - pass, unbounded
+     - 93 s
+     - new
+   * - ``front_push_l24``
+     - 24
+     - ``smtbmc bitwuzla`` k-induction, stage 3
+     - 2
+     - pass, unbounded
+     - 45 s
+     - new
    * - ``front_bmc_l96``
      - 96
      - ``abc bmc3``
      - 7
      - pass
-     - 253 s
+     - 122 s
+     - 142 s
    * - ``front_bmc_l24``
      - 24
      - ``abc bmc3``
      - 8
      - pass
-     - 180 s
+     - 98 s
+     - 112 s
    * - ``front_count_l96``
      - 96
      - ``smtbmc bitwuzla``, ``TAGS`` = 0
      - 11
      - pass
-     - 86 s
+     - 58 s
+     - 58 s
    * - ``front_count_l24``
      - 24
      - ``smtbmc bitwuzla``, ``TAGS`` = 0
      - 11
      - pass
-     - 57 s
+     - 51 s
+     - 56 s
    * - ``front_deep_l24``
      - 24
      - ``smtbmc bitwuzla``, ``MAX_ROWS`` = 1
      - 10
      - pass
-     - 604 s
+     - 167 s
+     - 190 s
    * - ``front_cover_l96``
      - 96
      - ``smtbmc yices`` cover
      - 16
      - every cover reached
-     - 54 s
+     - 25 s
+     - 27 s
    * - ``front_cover_l24``
      - 24
      - ``smtbmc yices`` cover
      - 16
      - every cover reached
-     - 36 s
+     - 18 s
+     - 14 s
 
 A run to depth n checks steps 0 to n - 1. The induction tasks check the base
-case to depth 2 and an induction step of one transition (sby depth 2). The
-``front_count`` tasks build the decoder harness with ``TAGS`` = 0, which
-leaves out ``a_push_tags`` and keeps every other decoder property. The times
-were measured on the shared machine at a load average between 15 and 21 on
-eight cores, with up to three tasks at a time: the tasks of ``CHECKS`` in one
-run of ``make -C formal/dec -j3``, the others by name. Each task stops at 600
-s (``front_deep_l24`` at 1,200 s), and a failed induction step, a cover not
-reached, an undecided result or the time limit makes sby exit non-zero, which
-fails the target.
+case to depth 2 and an induction step of one transition (sby depth 2), and
+the shift lemmas an arbitrary state (sby depth 1). The ``front_count`` tasks
+build the decoder harness with ``TAGS`` = 0, which leaves out
+``a_push_tags`` and keeps every other decoder property. Each task stops at
+600 s (``front_deep_l24`` at 1,200 s), and a failed induction step, a cover
+not reached, an undecided result or the time limit makes sby exit non-zero,
+which fails the target.
 
-``make formal`` runs the tasks in ``CHECKS`` of ``formal/dec/Makefile``: every
-gearbox stage at both widths except the queue stage at 96 lanes,
-``gearbox_bmc_l96``, and the decoder's ``front_bmc`` and ``front_count`` tasks
-at both widths. Together they took 1,491 s of task time, and ``make -C
-formal/dec -j3`` took 527 s. ``gearbox_queue_l96``, ``gearbox_bmc_l24``,
-``front_deep_l24`` and the cover tasks run by name only. The decoder tasks
-(``front_*``) and these totals ran before the decoder's buffers became
-``prs_gated_fifo`` instances, and no later result of them is recorded.
+The times of the present harnesses were measured with ``make -C formal/dec
+-j2`` and ``make -C formal/dec -j2 bounded`` under ``nice`` on the shared
+machine at a load average between 12 and 14 on eight cores. The earlier
+column was measured one task at a time beside one other proof, at a load
+average between 6 and 9. ``make formal`` runs the tasks in ``CHECKS`` of
+``formal/dec/Makefile``: every induction stage of both harnesses at both
+widths, ``gearbox_bmc_l96``, and the decoder's ``front_bmc`` and
+``front_count`` tasks at both widths. Together they took 1,234 s of task
+time, and ``make -C formal/dec -j2`` took 631 s. No task of ``CHECKS`` took
+more than 122 s. ``make -C formal/dec bounded`` runs ``gearbox_bmc_l24``,
+``front_deep_l24`` and the cover tasks, outside CI.
 
-At 24 lanes the gearbox is proved unbounded: all four stages pass, so the
-properties hold on every reachable state for streams of up to seven tiles, in
-which each shape slot is used three times or more. The harness counts tiles
-from reset, so longer streams are not covered, but the gearbox keeps no state
-of a tile beyond its shape slot, the queue and the lane rows in flight. At 96
-lanes stages 0, 1 and 3 pass, but stage 3 assumes the queue fact of stage 2,
-which is undecided at the time limit. The queue logic is the same code at both
-widths with a queue of ``2 * LANES`` groups (48 or 192 places), and only its
-width differs, so we take the 24-lane proof as evidence for the 96-lane queue,
-not as a proof of it. The lane placement at 96 lanes (three lane-third runs,
-one sub-row per lane row, the skid holding a whole lane row) is proved by
-stage 3 on top of that queue fact. Without it the 96-lane gearbox is checked
-by ``gearbox_bmc_l96`` to depth 6.
+Both proofs are unbounded at both widths, for streams of up to seven tiles
+from reset, in which each gearbox shape slot is used three times or more and
+the decoder's current and next tile registers are loaded again. The
+harnesses count tiles from reset, so longer streams are not covered, but
+neither unit keeps state of a tile beyond its shape slot or tile registers,
+its queue or input buffer and the lane rows in flight. The bounded runs stay
+in ``CHECKS`` as a check of the properties without the invariants. With the
+induction they are no longer needed for the proof.
 
-Separate runs of the 96-lane queue stage with ``smtbmc yices``, with the
-model mapped to single bits before the solver, and with ``abc pdr`` on the
-queue fact alone also stopped without a result after 5 to 10 minutes.
+As a check that the proofs can fail, three faults were planted in copies of
+the RTL. They are not rows of the planted test bug table.
+
+- The gearbox keep mask one place short (``kept_short - 1``), so a push
+  overwrites the last kept place. ``gearbox_shift_l96`` fails
+  ``l_shift_pop`` in 8 s.
+- The two-bit decode with the signs of codes 00 and 10 swapped in
+  ``prs_dec_unpack``. ``front_push_l96`` fails ``a_push_tags`` in its
+  induction step, and ``front_bmc_l96`` fails it at step 6.
+- The decoder's end of tile found one sub-beat late (``<`` for ``<=`` in the
+  load of ``cur_sub_end``). ``front_control_l24`` fails ``i_cur_progress``
+  in its induction step, and ``front_count_l24`` fails ``a_push_count``,
+  ``a_push_first`` and ``a_push_shape`` at step 8.
 
 We take a full reuse cycle of the gearbox as a full queue of ``2 * LANES``
 groups, a lane row waiting in the skid and a third tile whose shape reuses
 the first shape slot, and for the decoder as a full input buffer, a packing
 change between the tags and a third tile through the command and tile
-registers. The cover tasks reach these at the steps below. A starred step
-lies within the depth of the ``bmc`` run of the same harness and width, and a
-step marked c lies within the ``front_count`` runs, and at 24 lanes within
-``front_deep_l24``. A cover run of the decoder harness with ``MAX_ROWS`` = 1
-reached the full input buffer and the packing change at step 7 and the third
-tile at step 9, as with four rows.
+registers. The cover tasks reach these at the steps below, the same steps
+with the earlier and the present harnesses. A starred step lies within the
+depth of the ``bmc`` run of the same harness and width, and a step marked c
+lies within the ``front_count`` runs, and at 24 lanes within
+``front_deep_l24``. The induction tasks hold at every step.
 
 .. list-table::
    :header-rows: 1
@@ -723,28 +873,6 @@ tile at step 9, as with four rows.
      -
      - 7
      - 7 *
-
-The gearbox needs no bounded depth at 24 lanes, because its proof is
-unbounded there, and ``gearbox_bmc_l24`` runs by name only. At 96 lanes
-``gearbox_bmc_l96`` to depth 6 reaches the full queue, the skid and the
-packing change but not the third tile at step 6.
-
-In the decoder harness the third tile is reached at step 9 at both widths. The
-``front_count`` runs go to depth 11, one step past it, with every decoder
-property except ``a_push_tags``. The tag check is bounded by ``front_bmc_l96``
-(depth 7) and ``front_bmc_l24`` (depth 8), which cover the full input buffer
-and the packing change but not the third tile. Past the third tile it is
-checked only by ``front_deep_l24``, which runs the whole decoder harness at 24
-lanes to depth 10 with tiles of one row (``MAX_ROWS`` = 1) and stops at 1,200
-s rather than 600 s. It takes about ten minutes, so it runs by name only. Runs
-of the whole harness at 24 lanes to depth 10 with up to four rows did not
-finish step 8: ``smtbmc bitwuzla`` was stopped after about six minutes in that
-step, and ``abc bmc3``, which took 194 s for step 7, after about two and a
-half. A form of the harness that counts the beat offsets up rather than
-multiplying them did not finish step 8 within two minutes either and was not
-pursued. The decoder has no unbounded proof, and the push data of tiles with
-more than one row past the reuse cycle is checked only by the simulation
-assertions of ``prs_dec_chk``.
 
 Tile buffer proof
 -----------------

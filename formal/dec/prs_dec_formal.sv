@@ -1,10 +1,11 @@
 // Formal harness of the weight decoder up to its gearbox pushes.
 module prs_dec_formal #(
-    parameter integer BUILD_R  = 0,
-    parameter integer LANES    = 96,
-    parameter integer MAX_ROWS = 4,
-    parameter integer TAGS     = 1,  // 0 leaves out the data check of the pushes
-    parameter integer TILE_W   = 3
+    parameter integer BUILD_R    = 0,
+    parameter integer LANES      = 96,
+    parameter integer MAX_ROWS   = 4,
+    parameter integer TAGS       = 1,   // 0 leaves out the data check of the pushes
+    parameter integer INVARIANTS = 0,   // induction stage, 0 for the bounded runs
+    parameter integer TILE_W     = 3
 ) (
     input wire clk,
     input wire rst_n,
@@ -196,8 +197,7 @@ module prs_dec_formal #(
                   (offset1 < {4'd0, part_gpb});
   wire in_beat2 = weight_now && (beat_tile == track_tile2) && ({2'd0, track_pos2} >= beat_base) &&
                   (offset2 < {4'd0, part_gpb});
-  wire [6:0] index1 = offset1[6:0];
-  wire [6:0] index2 = offset2[6:0];
+  wire [PRS_BEAT_W-1:0] beat_data;
 
   assume property (@(posedge clk) !beat_held || wf_valid);
 
@@ -231,46 +231,16 @@ module prs_dec_formal #(
     end
   end
 
-  // Two-bit: byte q is group q, trit code 01 is zero.
-  reg [PRS_BEAT_W-1:0] beat_2bit;
-  // Five-trit: trit k of byte q is trit 5q + k of the beat, digit one is zero.
-  reg [PRS_BEAT_W-1:0] beat_5t;
-  // Three-of-four: code 0 has its zero in the first trit.
-  reg [PRS_BEAT_W-1:0] beat_3of4;
-  integer q;
-  integer k;
-  integer g;
-  reg [7:0] byte_value;
-  reg [7:0] power;
+  prs_dec_formal_beat u_beat (
+      .weight(weight_now),
+      .pack  (part_pack),
+      .has1  (in_beat1),
+      .index1(offset1[6:0]),
+      .has2  (in_beat2),
+      .index2(offset2[6:0]),
+      .data  (beat_data)
+  );
 
-  always @(*) begin
-    for (q = 0; q < PRS_BEAT_BYTES; q = q + 1) begin
-      beat_2bit[8*q+:8] = (in_beat1 && index1 == q) ? 8'h56 :
-                          (in_beat2 && index2 == q) ? 8'h54 : 8'h55;
-      byte_value = 8'd121;
-      power = 8'd1;
-      for (k = 0; k < 5; k = k + 1) begin
-        if (((5 * q + k) % 4) == 0) begin
-          if (in_beat1 && index1 == (5 * q + k) / 4) begin
-            byte_value = byte_value + power;
-          end else if (in_beat2 && index2 == (5 * q + k) / 4) begin
-            byte_value = byte_value - power;
-          end
-        end
-        power = power * 8'd3;
-      end
-      beat_5t[8*q+:8] = byte_value;
-    end
-    beat_3of4 = {PRS_BEAT_W{1'b0}};
-    for (g = 0; g < PRS_GPB_3OF4; g = g + 1) begin
-      beat_3of4[64*(g/12)+5*(g%12)+:5] = (in_beat1 && index1 == g) ? 5'b00001 :
-                                          (in_beat2 && index2 == g) ? 5'b00101 : 5'b00000;
-    end
-  end
-
-  wire [PRS_BEAT_W-1:0] beat_data = !weight_now ? {PRS_BEAT_W{1'b0}} :
-                                    (part_pack == PRS_PACK_2BIT) ? beat_2bit :
-                                    (part_pack == PRS_PACK_5T) ? beat_5t : beat_3of4;
   wire beat_last = beat_tile_end && tile_last[beat_tile];
   wire beat_slot = tile_slot[beat_tile];
 
@@ -384,29 +354,37 @@ module prs_dec_formal #(
     end
   end
 
-  a_push_ready :
-  assert property (@(posedge clk) !(rst_n && push) || dut.u_gearbox.in_ready);
-  a_push_count :
-  assert property (@(posedge clk) !(rst_n && push) || (dut.u_gearbox.in_count == count));
-  a_push_first :
-  assert property (@(posedge clk)
-      !(rst_n && push) || (dut.u_gearbox.in_first == (push_done == 10'd0)));
-  a_push_shape :
-  assert property (@(posedge clk)
-      !(rst_n && push && push_done == 10'd0) ||
-      ((dut.u_gearbox.in_group_count == push_groups_per_row) &&
-       (dut.u_gearbox.in_packed == (push_groups_per_row <= 7'd32)) &&
-       (dut.u_gearbox.in_rows == {6'd0, push_rows})));
+  // The stream is legal, so no tile reports an error.
   generate
-    if (TAGS != 0) begin : g_tags
-      a_push_tags :
-      assert property (@(posedge clk) !(rst_n && push) || ((trits_seen & counted) == trits_want));
+    if ((INVARIANTS == 0) || (INVARIANTS == 3)) begin : g_pushes
+      a_push_ready :
+      assert property (@(posedge clk) !(rst_n && push) || dut.u_gearbox.in_ready);
+      a_push_count :
+      assert property (@(posedge clk) !(rst_n && push) || (dut.u_gearbox.in_count == count));
+      a_push_first :
+      assert property (@(posedge clk)
+          !(rst_n && push) || (dut.u_gearbox.in_first == (push_done == 10'd0)));
+      a_push_shape :
+      assert property (@(posedge clk)
+          !(rst_n && push && push_done == 10'd0) ||
+          ((dut.u_gearbox.in_group_count == push_groups_per_row) &&
+           (dut.u_gearbox.in_packed == (push_groups_per_row <= 7'd32)) &&
+           (dut.u_gearbox.in_rows == {6'd0, push_rows})));
+      a_status_clean :
+      assert property (@(posedge clk) !(rst_n && st_valid) || (st_code == PRS_ERR_NONE));
+
+      if (TAGS != 0) begin : g_tags
+        a_push_tags :
+        assert property (@(posedge clk) !(rst_n && push) || ((trits_seen & counted) == trits_want));
+      end
     end
   endgenerate
 
-  // The stream is legal, so no tile reports an error.
-  a_status_clean :
-  assert property (@(posedge clk) !(rst_n && st_valid) || (st_code == PRS_ERR_NONE));
+  generate
+    if (INVARIANTS != 0) begin : g_invariants
+      `include "prs_dec_invariants.svh"
+    end
+  endgenerate
 
   // REACHABILITY
   wire change = (tile_pack[track_tile1] != tile_pack[track_tile2]);

@@ -11,10 +11,14 @@ cover_l96 cover s4_l96
 cover_l24 cover s4_l24
 bmc_l96 bmc s4_l96
 bmc_l24 bmc s4_l24
+shift_l96 lemma s5_l96
+shift_l24 lemma s5_l24
 
 [options]
 prove: mode prove
 prove: depth 2
+lemma: mode prove
+lemma: depth 1
 cover: mode cover
 cover: depth 24
 bmc: mode bmc
@@ -24,6 +28,7 @@ timeout 600
 
 [engines]
 prove: smtbmc bitwuzla
+lemma: smtbmc bitwuzla
 cover: smtbmc yices
 bmc: abc bmc3
 
@@ -37,7 +42,9 @@ s2_l24: read_slang -D PRS_FORMAL -G LANES=24 -G STAGE=2 --top prs_dec_gearbox_fo
 s3_l96: read_slang -D PRS_FORMAL -G LANES=96 -G STAGE=3 --top prs_dec_gearbox_formal -I rtl/include -I formal/include rtl/common/prs_gated_reg.v rtl/dec/prs_dec_gearbox.v prs_dec_gearbox_formal.sv
 s3_l24: read_slang -D PRS_FORMAL -G LANES=24 -G STAGE=3 --top prs_dec_gearbox_formal -I rtl/include -I formal/include rtl/common/prs_gated_reg.v rtl/dec/prs_dec_gearbox.v prs_dec_gearbox_formal.sv
 s4_l96: read_slang -D PRS_FORMAL -G LANES=96 -G STAGE=4 --top prs_dec_gearbox_formal -I rtl/include -I formal/include rtl/common/prs_gated_reg.v rtl/dec/prs_dec_gearbox.v prs_dec_gearbox_formal.sv
+s5_l96: read_slang -D PRS_FORMAL -G LANES=96 -G STAGE=5 --top prs_dec_gearbox_formal -I rtl/include -I formal/include rtl/common/prs_gated_reg.v rtl/dec/prs_dec_gearbox.v prs_dec_gearbox_formal.sv
 s4_l24: read_slang -D PRS_FORMAL -G LANES=24 -G STAGE=4 --top prs_dec_gearbox_formal -I rtl/include -I formal/include rtl/common/prs_gated_reg.v rtl/dec/prs_dec_gearbox.v prs_dec_gearbox_formal.sv
+s5_l24: read_slang -D PRS_FORMAL -G LANES=24 -G STAGE=5 --top prs_dec_gearbox_formal -I rtl/include -I formal/include rtl/common/prs_gated_reg.v rtl/dec/prs_dec_gearbox.v prs_dec_gearbox_formal.sv
 prep -top prs_dec_gearbox_formal
 flatten
 memory_map

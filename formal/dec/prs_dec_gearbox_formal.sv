@@ -245,7 +245,7 @@ module prs_dec_gearbox_formal #(
   // or reordered group would break for some choice of the tracked positions.
   // Lane rows come only from pushed tiles, and the tile end tag matches.
   generate
-    if (STAGE >= 4) begin : g_checks
+    if (STAGE == 4) begin : g_checks
       a_tag1_placed :
       assert property (@(posedge clk) !(rst_n && lr_fire) || (tag1_lanes == want1));
       a_tag2_placed :

@@ -124,6 +124,7 @@
   // registered ahead of use.
   wire need_head_holds = !head_held || ({2'd0, dut.need} == sub_taken);
   wire need_next_holds = (tile_count != 2'd2) || ({2'd0, slot_need_next} == next_taken);
+  wire need_range_holds = (dut.need <= 8'(LANES)) && ((tile_count != 2'd2) || (slot_need_next <= 8'(LANES)));
 
   wire [9:0] consumed = rows_done[6:0] * {3'd0, head_groups} + row_taken;
   wire [2:0] build_index = !head_held ? 3'd0 : !head_packed ? rows_done[2:0] :
@@ -206,6 +207,32 @@
 
   wire [1:0] watch_queue_trit = queue_trits[2*watch_slot+:2];
   wire watch_queue_holds = !watch_in_queue || (tag_code(watch_queue_trit) == watch_code);
+
+  // SHIFT LEMMAS
+  // One place through the pop shift and one lane through the push shift.
+  // Without them the queue stage at 96 lanes reasons about shifters of 192
+  // places and took about 9 minutes.
+  reg [2*CAP-1:0] next_trits;
+  reg [2*LANES-1:0] push_trits;
+
+  always @(*) begin
+    for (place = 0; place < CAP; place = place + 1) begin
+      next_trits[2*place+:2] = dut.queue_next[GW*place+:2];
+    end
+    for (place = 0; place < LANES; place = place + 1) begin
+      push_trits[2*place+:2] = groups[GW*place+:2];
+    end
+  end
+
+  wire [8:0] kept_full = dut.kept;
+  wire [8:0] pop_full = dut.pop;
+  wire [7:0] pop_place = watch_slot - pop_full[7:0];
+  wire [7:0] push_place = kept_full[7:0] + watch_offset[7:0];
+  wire shift_pop_holds = !((queue_count <= 9'(CAP)) && ({1'b0, watch_slot} < queue_count) &&
+      (pop_full <= 9'(LANES)) && ({1'b0, watch_slot} >= pop_full)) ||
+      (next_trits[2*pop_place+:2] == queue_trits[2*watch_slot+:2]);
+  wire shift_push_holds = !((watch_offset < 10'(LANES)) && ({1'b0, kept_full} + watch_offset < 10'(CAP))) ||
+      (next_trits[2*push_place+:2] == push_trits[2*watch_offset[6:0]+:2]);
 
   // LANE ROWS IN FLIGHT
   // The offered lane row is the next one counted here, the skid holds the
@@ -313,10 +340,11 @@
   // stage 3 the lane rows and the checks on the watched group and lane.
   // Taking a fact as an assumption is sound once an earlier stage has shown
   // that every reachable state meets it. Stage 4 has the placement checks
-  // over whole lane rows, for bounded runs and covers.
+  // over whole lane rows, for bounded runs and covers. Stage 5 proves the
+  // shift lemmas, which hold in every state, so stage 2 may assume them.
   wire shape_facts = tiles_legal_holds && track_inside_holds && push_done_holds && tile_count_holds &&
       shape_pointers_holds && shape_head_holds && shape_next_holds && need_head_holds &&
-      need_next_holds && head_idle_holds && head_rows_holds && sub_row_holds && queue_count_holds &&
+      need_next_holds && need_range_holds && head_idle_holds && head_rows_holds && sub_row_holds && queue_count_holds &&
       tile_order_holds;
   wire place_facts = watch_place_holds && row_position_holds && seen1_holds && skid_behind_holds &&
       (!lr_valid || (lr_tile_end == row_tile_end)) && (!full_skid || (dut.skid_tile_end == end1));
@@ -341,6 +369,8 @@
       assert property (@(posedge clk) !rst_n || need_head_holds);
       i_need_next :
       assert property (@(posedge clk) !rst_n || need_next_holds);
+      i_need_range :
+      assert property (@(posedge clk) !rst_n || need_range_holds);
       i_head_idle :
       assert property (@(posedge clk) !rst_n || head_idle_holds);
       i_head_rows :
@@ -383,7 +413,16 @@
       assert property (@(posedge clk) !(rst_n && lr_valid) || (lr_tile_end == row_tile_end));
     end
 
+    if (STAGE == 5) begin : g_shift_stage
+      l_shift_pop :
+      assert property (@(posedge clk) !rst_n || shift_pop_holds);
+      l_shift_push :
+      assert property (@(posedge clk) !rst_n || shift_push_holds);
+    end
+
     if (STAGE == 2) begin : g_queue_stage
+      u_shift_lemmas :
+      assume property (@(posedge clk) !rst_n || (shift_pop_holds && shift_push_holds));
       i_watch_queue :
       assert property (@(posedge clk) !rst_n || watch_queue_holds);
     end

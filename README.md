@@ -84,7 +84,7 @@ make coverage
 | `make test` | model self-tests, unit testbenches, top-level suites, the planted test bugs (the units' on their testbenches and the sequencer's on 24-lane copies of the block), and the proofs of `make formal` |
 | `make test RTL_COVERAGE=1` | the same with coverage counters in every simulator, each run writing its data |
 | `make coverage` | reads that data and fails under 90 % of lines or branches of the RTL in build D or build R at 96 lanes, or on a cover point of the test plan that is not hit and not listed (Verification, Cover points) |
-| `make formal` | SymbiYosys proofs of beat order through the weight fetch and the tile buffer (unbounded), the gearbox (unbounded at 24 lanes, at 96 lanes but for its queue), and the decoder (bounded) |
+| `make formal` | SymbiYosys proofs of beat order through the weight fetch and the tile buffer (unbounded), the decoder and its gearbox (unbounded at both widths) |
 | `make test-top-l24-full` | every top-level test at `LANES` = 24 in both builds, outside CI |
 | `make test-top-full` | every top-level test on every model, outside CI |
 | `make synth` | full-size synthesis and static timing on ASAP7 (Synthesis and timing) |
@@ -329,15 +329,12 @@ the flow times are of that machine.
   high. The netlist drives X in W byte lanes whose strobe is low, which AXI
   allows, and the testbench clears them before its RAM model. The tests are
   outside CI.
-- The gearbox proof is unbounded at 24 lanes. At 96 lanes its queue fact
-  (the watched group's queue place holds its tag) stays undecided at the
-  600 s limit, so the lane-row stage rests on it and only the bounded run to
-  depth 6 checks the 96-lane gearbox directly, one step short of the third
-  tile at step 6. The decoder is proved to depth 11 for every property but
-  the tag check, which runs to depths 7 (96 lanes) and 8 (24 lanes), short
-  of the third tile at step 9. The tag check reaches the third tile only for one-row tiles
-  (`front_deep_l24`, depth 10, by name). These decoder results were recorded
-  before the decoder's buffers became `prs_gated_fifo` instances. The weight
+- The decoder and gearbox proofs are unbounded at both widths for streams of
+  up to seven tiles from reset, because the harnesses count tiles from reset.
+  They rest on helper invariants proved in the same `make formal` run, in
+  stages that each assume only facts proved by other stages. Only the first
+  trit of each group is observed, and the decoder is proved in build D without
+  flush, so offset and residual beats and the flush are not covered. The weight
   fetch proof is unbounded at two IDs, four slots and two-beat bursts only,
   with results recorded on the reorder buffer's three-entry skids and none on
   its two-entry skids. The tile buffer's proof is unbounded at a 4-bit lane
