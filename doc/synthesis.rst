@@ -110,6 +110,12 @@ The whole engine, measured by ``make synth``:
      - 70,565
      - 34
      - +174.2 ps, +682.0 ps
+   * - LANES = 96, build R
+     - shipped RTL
+     - 525,380
+     - 154,793
+     - 34
+     - +251.1 ps, +675.7 ps
    * - LANES = 24, build D
      - before the registered room test
      - 211,710
@@ -182,7 +188,16 @@ the same activation path (30 cells). Its units are the array 151,283
 cells, dequantize 85,923, the activation unit 84,862, the decoder 78,422
 (worst path +280.6 ps), the sequencer 22,538, the weight fetch 14,705 and
 the table builder 5,094. The next worst unit path keeps +304.1 ps, in
-dequantize. The 96-lane build R run was not repeated on the shipped RTL.
+dequantize.
+
+On the shipped RTL the 96-lane build R run passes with +251.1 ps at WC,
+worst from the decoder input buffer's read select into the gearbox queue (30
+cells). Its units are the array 152,770 cells, dequantize 106,056, the
+activation unit 85,240, the decoder 82,571, the sequencer 24,374, the weight
+fetch 14,710 and the table builder 5,604, with the correction unit in the top
+level's 54,053. Hold at BC misses by up to 8.6 ps on 1,273 endpoints before
+placement (not judged before layout), the worst of them on quantizer flops
+that drive the quantize buffer's macro data pins directly.
 
 On the shipped RTL the 24-lane build D run passes with +249.2 ps at WC,
 worst from the activation fetch's head flag into the absmax address (25

@@ -215,7 +215,7 @@ figures are the requirement's.
 | Idle array cycles at a packing change, every ordered pair | at most 64 | 20 | `make test` (`test_target_packing_change`) |
 | Full-size synthesis, LANES = 96, build D, ASAP7 WC, 575 MHz, shipped RTL | no negative setup slack | +48.5 ps, 443,420 instances, 29 SRAM macros | `make synth` |
 | Synthesis of the layout configuration, LANES = 24, build D, shipped RTL | no negative setup slack | +249.2 ps, 205,288 instances, 29 SRAM macros | `make synth LANES=24` |
-| Full-size synthesis, LANES = 96, build R, ASAP7 WC, 575 MHz, older tree (see below) | no negative setup slack | +68.1 ps, 531,877 instances, 34 SRAM macros | `make synth BUILD_R=1` |
+| Full-size synthesis, LANES = 96, build R, ASAP7 WC, 575 MHz, shipped RTL | no negative setup slack | +251.1 ps, 525,380 instances, 34 SRAM macros | `make synth BUILD_R=1` |
 | Synthesis of the layout configuration, LANES = 24, build R, shipped RTL | no negative setup slack | +174.2 ps, 273,016 instances, 34 SRAM macros | `make synth LANES=24 BUILD_R=1` |
 | Largest unit of the 24-lane engine | at most about 60,000 cells, to be laid out alone | 55,149 (array, build R), 53,632 (correction unit, build R), 50,985 (array, build D), unit runs on the tree with `prs_ram_sp_keep` | `make synth UNIT=lut LANES=24 BUILD_R=1`, `make synth UNIT=cor LANES=24 BUILD_R=1`, `make synth UNIT=lut LANES=24` |
 | Gate-level jobs and resets, 24-lane netlist | pass | all four tests pass (95 s, 234 s, 163 s and 35 s on the 205,288-instance netlist of the shipped RTL) | `make gate` |
@@ -235,11 +235,11 @@ K = 32,768 leaves the array idle on 8.1 % of its cycles at 96 lanes
 (`test_group_k_32768_array_idle`, 14.9 % before dequantize returned credits
 on room).
 
-The 96-lane build D and both 24-lane syntheses are of the shipped RTL, and
-each is worst on the activation fetch's head flag into the absmax address
-(+48.5 ps at 96 lanes). The 96-lane build R synthesis ran on the tree with
-`prs_ram_sp_keep`, before the RTL changes after it, and passed setup at WC
-with +68.1 ps on the same path.
+All four syntheses are of the shipped RTL. The 96-lane build D run and both
+24-lane runs are worst on the activation fetch's head flag into the absmax
+address (+48.5 ps at 96 lanes). The 96-lane build R run is worst from the
+decoder's input buffer into the gearbox queue (+251.1 ps). Hold is printed
+but not judged by `make synth`, and layout signs it off.
 
 ## Physical design
 
@@ -347,9 +347,6 @@ the flow times are of that machine.
   `a_tsum_written`, `a_tsum_loaded`). These load checks bind to `prs_top`, so
   they run in the top-level build R suites and not in the correction unit
   testbench, which drives the sums itself.
-- The 96-lane build R synthesis was not repeated on the shipped RTL. Its
-  figure (+68.1 ps) predates the RTL changes after `prs_ram_sp_keep`. Hold
-  is printed but not judged by `make synth`.
 - At 96 lanes the array's tables are 78 % of its cells (120,675 of 154,688 in
   its unit run), and dequantize grew by about 23,000 cells in build R with the
   side-by-side packed path.
