@@ -24,6 +24,9 @@ module prs_seq_chk #(
     input wire            prs_wf_idle,
     input wire            prs_act_idle,
     input wire            prs_dq_idle,
+    input wire            fetch_idle,
+    input wire            fetch_desc_valid,
+    input wire            check_valid_s1,
     input wire            tile_push,
     input wire            tile_push_slot,
     input wire [     1:0] slot_act_done,
@@ -125,6 +128,16 @@ module prs_seq_chk #(
       prs_wf_idle && prs_act_idle && prs_dq_idle && !writing
   ));
 
+  // The ring fetch has no flush input, so a flush must find it idle. Then no
+  // descriptor is in the check either, and the flush terms of the check's
+  // valid flops never act.
+  a_flush_fetch_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) prs_seq_flush |-> fetch_idle);
+
+  a_flush_no_descriptor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prs_seq_flush |-> !fetch_desc_valid && !check_valid_s1);
+
 endmodule
 
 bind prs_seq prs_seq_chk #(
@@ -160,6 +173,9 @@ bind prs_seq prs_seq_chk #(
     .prs_wf_idle(prs_wf_idle),
     .prs_act_idle(prs_act_idle),
     .prs_dq_idle(prs_dq_idle),
+    .fetch_idle(fetch_idle),
+    .fetch_desc_valid(fetch_desc_valid),
+    .check_valid_s1(u_check.valid_s1),
     .tile_push(u_tiler.push),
     .tile_push_slot(u_tiler.tile_out[0]),
     .slot_act_done(slot_act_done),
