@@ -30,7 +30,9 @@ level only. The reset tests also run at four more seeds (``SEEDS`` in the
 ``Makefile``). A seed changes the simulator's random initial values and the
 undefined read data of the RAM models. The top-level tests draw their jobs,
 port stalls and reset points from generators seeded by a number fixed in
-each test, so these are the same at every seed.
+each test, so these are the same at every seed. The exception is
+``test_random_jobs``, which draws everything from ``SEED`` (see Test plan,
+Random).
 
 Every unit testbench changes its inputs at a random point of each cycle,
 after the rising edge in either the high or the low phase but never on an
@@ -71,6 +73,18 @@ Test plan
        boundaries"), ``test_fence_response_latency`` (a FENCE job on an
        earlier job's outputs, with every write response held 200 cycles),
        ``test_ring_writes_clear_indices``
+   * - Random
+     - ``test_random_jobs`` draws a queue of ``PRS_RANDOM_JOBS`` jobs (24 by
+       default) from ``SEED``, through a ring of 3 to 12 slots filled several
+       times. Packings change between jobs, K and N lean to the ends of their
+       ranges, batch runs 1 to 8, every scale mode is used, FENCE jobs
+       sometimes read the previous job's outputs, and build R adds offsets
+       and residuals. Weight latency, RVALID stalls, ID reordering, data port
+       backpressure and write response delay are drawn per queue. About one
+       job in eight carries one error of thirteen kinds, and each abort is
+       followed by RESUME. CI runs it at the default seed on every model,
+       and seeds 1 to 10 at 24 lanes and 1 to 3 at 96 lanes in both builds
+       passed outside CI
    * - Activations
      - ``test_activation_corners``, ``test_activation_directed``,
        ``test_quantize_buffer_full`` (quantize reads outstanding past the room

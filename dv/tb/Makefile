@@ -86,7 +86,7 @@ endif
 
 # The longest tests start first, so that none of them is left to run alone at
 # the end of a parallel suite
-LONGEST := test_target_packing_change test_target_batch8 test_r_n_65536 test_r_n_32768 test_worst_accumulator \
+LONGEST := test_random_jobs test_target_packing_change test_target_batch8 test_r_n_65536 test_r_n_32768 test_worst_accumulator \
   test_r_k_32768 test_r_worst_accumulator test_batch_limits test_n_32768 test_n_65536 test_scratchpad_wait \
   test_error_fields_a test_error_fields_b test_error_fields_c test_target_port_busy test_r_random_mix \
   test_group_k_32768_array_idle test_port_engine_idle test_error_slverr_each_access test_error_decerr_each_access

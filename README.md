@@ -129,7 +129,8 @@ when its simulator exits with a non-zero status, even after recording a pass.
 every `dv/tb/test_*.py` module, and the `test_build_r*` modules only for
 `BUILD_R=1`. It takes `TESTS`, `COCOTB_TEST_MODULES`, `SIM_BUILD`,
 `SOURCE_ROOT` (a copy of the tree to build from), `LANES`, `BUILD_R`, `SEED`,
-`JOBS` and `PRS_LONG=1` (adds the `test_long_*` tests).
+`JOBS`, `PRS_LONG=1` (adds the `test_long_*` tests) and `PRS_RANDOM_JOBS`
+(the length of the queue of `test_random_jobs`, 24 by default).
 
 A top-level test listed in `dv/tb/known_issues.txt` that fails with the
 failure text given on its line is reported as a known issue and does not
