@@ -497,8 +497,37 @@ runs of that tree did not finish.
      - +22.4 ps, +16.5 ps
      - 0
      - 51 minutes
+   * - ``prs_wf``
+     - 20,535 (4 macros), 14,875 um2
+     - +265.0 ps, +615.9 ps
+     - +17.7 ps, +11.2 ps
+     - 0
+     - 3.5 hours
+   * - ``prs_dec``
+     - 26,259, 3,470 um2
+     - +13.7 ps, +543.8 ps
+     - +28.5 ps, +15.7 ps
+     - 0
+     - 2.1 hours
+   * - ``prs_dq``
+     - stopped in clock tree synthesis
+     -
+     - -151.2 ps when hold repair stopped
+     -
+     -
 
-Both runs shared the machine with another layout run and the test suites.
+The sequencer and table builder runs shared the machine with another layout
+run and the test suites. The weight fetch run predates a rewrite of the gated
+FIFO's pointer rotation into the same logic. The decoder's worst setup path
+runs from its input buffer's read select into the gearbox queue, the path
+that is also worst in the 96-lane build R synthesis, and clock tree synthesis
+inserted 1,280 hold buffers in it. The dequantize run stopped in clock tree
+synthesis when hold repair reached the flow's buffer limit after 9,587
+buffers, with 151.2 ps still missing at the data pins of the scale store's
+macros. Those pins are driven straight from the head register of the scale
+beat FIFO, a gated register group, and the macros' clock net was built as a
+separate tree with sinks clustered four to a buffer over up to 168 um. This
+is the first attempt at the unit.
 The sequencer's routed netlist has 30,261 instances against 23,300 cells in
 its synthesis run. It holds 7,901 buffers, 1,817 of them inserted for hold
 after clock tree synthesis.

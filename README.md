@@ -260,7 +260,9 @@ neighbouring units launch and capture on the same tree.
 | `prs_seq` | 30,261 | 4,019 um2 | +256.3 ps, +629.1 ps | +21.9 ps, +4.3 ps | 0 | 3.0 hours | pass |
 | `prs_tbl` | 5,637 | 863 um2 | +301.7 ps, +685.6 ps | +22.4 ps, +16.5 ps | 0 | 51 minutes | pass |
 | `prs_wf` | 20,535 (4 macros) | 14,875 um2 | +265.0 ps, +615.9 ps | +17.7 ps, +11.2 ps | 0 | 3.5 hours | pass |
-| `prs_dec`, `prs_act`, `prs_lut`, `prs_dq`, `prs_cor` | | | | | | | not laid out on the shipped RTL |
+| `prs_dec` | 26,259 | 3,470 um2 | +13.7 ps, +543.8 ps | +28.5 ps, +15.7 ps | 0 | 2.1 hours | pass |
+| `prs_dq` | | | | | | | stopped in clock tree synthesis at the flow's hold buffer limit (worst hold -151.2 ps before repair ended), first attempt |
+| `prs_act`, `prs_lut`, `prs_cor` | | | | | | | not laid out on the shipped RTL |
 
 Every figure is from `make pnr UNIT=<unit>` on the shipped RTL of its unit,
 with 10 ps of hold uncertainty and a 20 ps hold margin, and macros counted
