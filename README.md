@@ -314,11 +314,14 @@ the flow times are of that machine.
   buffer holds 512, so no quantize read waits for room. Both pass at 24
   lanes.
 - The layout is not signed off (`make pnr`). The sequencer, the weight
-  fetch and the table builder pass on the shipped RTL (see Physical design).
-  The decoder, activation unit, array, dequantize and correction unit have no
-  finished layout of the shipped RTL. The macro inputs of the activation unit
-  need about 50 ps of hold (the fakeram7 model's hold time), which took over
-  11,000 hold buffers with the earlier 50 ps uncertainty.
+  fetch, the decoder and the table builder pass on the shipped RTL (see
+  Physical design), the decoder with only +13.7 ps of setup slack at WC. The
+  first dequantize run stopped in clock tree synthesis at the flow's hold
+  buffer limit, 151.2 ps short at the scale store's macro data pins. The
+  activation unit, array and correction unit have no layout of the shipped
+  RTL. The macro inputs of the activation unit need about 50 ps of hold (the
+  fakeram7 model's hold time), which took over 11,000 hold buffers with the
+  earlier 50 ps uncertainty.
 - Some equivalence runs named in the design review (the miters of the
   reorder buffer's skids and of `prs_act_rbuf`, the eqy runs of the old and
   new `prs_cor_meta` and `prs_dq_scale`, and `equiv_induct`
