@@ -41,6 +41,13 @@ export CORE_UTILIZATION = 35
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 
+# CLOCK TREE
+# Macro clock pins are clustered at most two to a buffer within 60 um. With
+# the default of four within 168 um the dequantize macros' clock came about
+# 150 ps after that of the flops driving their data pins, more hold than
+# repair could buffer. The other arguments are the flow's defaults.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 -macro_clustering_max_diameter 60
+
 # TIMING REPAIR
 # Hold is repaired with estimated wires, and routed wires shift short paths
 # by a few picoseconds, so the repair keeps this margin in picoseconds.
