@@ -238,16 +238,73 @@ Weight fetch proof
 ------------------
 
 ``make formal`` proves on the RTL that the weight fetch loses, duplicates and
-reorders no beat. The harness (``formal/wf``) builds ``prs_wf`` with two IDs,
-four reorder slots, two-beat bursts and at most two bursts in flight, so a slot
-is used again every fourth burst, and with a data path two bits wide. It is
+reorders no beat. The harness (``formal/wf``) builds ``prs_wf`` with a data
+path two bits wide and a smaller reorder buffer than the shipped one. It is
 read with ``PRS_FORMAL`` defined, so each ``prs_gated_reg`` is a flop with an
 enable and each bank RAM returns a free value on every cycle without a read.
+The same harness runs at the sizes below, each a task of
+``formal/wf/prs_wf.sby``. Every size keeps twice as many slots as bursts in
+flight, as the design does, so a slot is used again every ``SLOTS`` bursts
+and slot reuse happens inside every proof.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tasks
+     - IDs
+     - Slots
+     - Bursts in flight
+     - Beats per burst
+     - Job length
+   * - ``prove``, ``cover``, ``live``, ``cover_live``
+     - 2
+     - 4
+     - 2
+     - 2
+     - 1 to 7 beats
+   * - ``prove_wide``, ``cover_wide``
+     - 4
+     - 8
+     - 4
+     - 4
+     - 1 to 7 beats
+   * - ``prove_slots16``
+     - 4
+     - 16
+     - 8
+     - 4
+     - 1 to 7 beats
+   * - ``prove_beats8``
+     - 4
+     - 8
+     - 4
+     - 8
+     - 1 to 15 beats
+   * - ``prove_slots16_beats8``
+     - 4
+     - 16
+     - 8
+     - 8
+     - 1 to 15 beats
+   * - ``prove_slots32``
+     - 4
+     - 32
+     - 16
+     - 4
+     - 1 to 7 beats
+   * - ``prove_shipped``
+     - 4
+     - 32
+     - 16
+     - 16
+     - 1 to 31 beats
 
 The read port is a free responder: each ID returns its bursts in order with
-the lengths requested, beats of the two IDs interleave freely and RRESP is
-free. Jobs have free addresses and 1 to 7 beats, the decoder's ready is free,
-and a flush comes only while the weight fetch is idle during a flush request.
+the lengths requested, beats of different IDs interleave freely and RRESP is
+free. Jobs have free addresses and the lengths in the table, so a job can
+start anywhere inside a burst-sized block and its bursts take every length
+from one beat to a full burst. The decoder's ready is free, and a flush comes
+only while the weight fetch is idle during a flush request.
 
 Two beats are tagged at arbitrary read requests, the first no later in
 request order than the second. They carry the data 1 and 2 and every other
@@ -283,73 +340,234 @@ shows up as a later beat leaving first, a duplicate as a tag leaving twice,
 and a beat that was never accepted as a tag leaving before its R handshake,
 including a free RAM value read off its cycle. A beat that never leaves
 because the weight fetch stalls is not caught, since these are safety
-properties, and liveness is left to the testbenches' cycle watchdogs.
+properties. The bounded wait check below covers a part of this, and the
+rest is left to the testbenches' cycle watchdogs.
 
-The proof is k-induction at depth 3 (``smtbmc yices``). Invariants of the
-reorder buffer, the output queue and the tags (``prs_wf_rob_invariants.svh``
-and the queue section of ``prs_wf_formal.sv``) make the properties
-inductive, and each invariant is proved in the same run. They are written for
-these parameters only. The harness reads the arrays of ``prs_wf_rob`` and
-the words of ``prs_ram_sp`` through bound views (``prs_wf_views.sv``),
-because the tool cannot name a memory across the hierarchy. PDR (``abc
-pdr``) on earlier forms of this harness without the invariants proved no
-property in runs of 3 to 10 minutes, so the invariants are written out.
+Invariants
+~~~~~~~~~~
+
+The proof is k-induction at depth 3. Invariants of the reorder buffer, the
+output queue and the tags (``prs_wf_rob_invariants.svh`` and the queue
+section of ``prs_wf_formal.sv``) make the properties inductive, and each
+invariant is proved as an assertion in the same run. They take the harness
+parameters, so one set serves every size, provided that each ID owns a power
+of two of slots and at least two. They describe the two-entry skids. Among
+them:
+
+- the busy slots run from the drain slot to the issue slot
+  (``i_busy_window``, ``i_slots``),
+- the pending slots of an ID are the laps from the one taking its beats, as
+  many as its bursts open on the port, waiting in the read address register
+  or ending in s1 (``i_pend_window``, ``i_pend_count``), and each burst open
+  on the port has the length the slot holds (``i_open_lengths``),
+- every beat that has arrived and not been drained is held exactly once, in
+  s2, in its bank's skid or in its bank word, with the data and error bit
+  of its tag (``i_s2_live``, ``i_skid_live``, ``i_skid_data``,
+  ``i_ram_data``, ``i_err_held``),
+- the tags sit in drain order, and a tag still on the port lies in a burst
+  its ID has not finished (``i_tag_order``, ``i_first_requested``,
+  ``i_second_requested``).
+
+The harness reads the arrays of ``prs_wf_rob`` and the words of
+``prs_ram_sp`` through bound views (``prs_wf_views.sv``), because the tool
+cannot name a memory across the hierarchy. PDR (``abc pdr``) on earlier forms
+of this harness without the invariants proved no property in runs of 3 to 10
+minutes, so the invariants are written out.
+
+``prove`` and ``cover`` run on yices as before. The larger sizes and the
+bounded wait tasks run on bitwuzla, because on yices ``prove_wide`` stopped
+at the 600 s limit in the induction step (585 s of CPU time) and ``live``
+took 247 s.
+
+Bounded wait
+~~~~~~~~~~~~
+
+The task ``live`` adds a latency bound at the small size (``PRS_WF_LIVE``).
+The decoder is ready on every cycle, there is no flush request, and the port
+returns a beat on every cycle on which one of its bursts is open, in any ID
+order. Under these assumptions ``a_first_leaves`` asserts that the first
+tagged beat leaves at most 9 cycles after its R handshake. It is a safety
+property with an explicit bound, checked by BMC to depth 24 without the
+invariants, so it holds for every trace of 24 cycles from reset and is not
+an unbounded proof.
+
+The fastest path is 5 cycles: s1, s2 with the bank write, the drain read,
+the read stage and the output queue. A beat can also wait for older bursts on
+other IDs. As we read the RTL, the port can hold back an older burst only
+while it has another burst open, and with two bursts in flight the next burst
+is issued at least two cycles after one completes, so the wait stays short.
+The bound of 9 cycles is the longest wait we
+found: ``cover_live`` reaches a tagged beat still waiting 9 cycles after its
+handshake (``c_wait_bound``), so the bound is tight, and ``live`` shows that
+no beat waits longer in 24 cycles. The bound holds only for a port and a
+decoder that never pause, and it was not checked at the wider sizes.
+
+Results
+~~~~~~~
 
 .. list-table::
    :header-rows: 1
 
    * - Task
      - Engine
+     - Depth
      - Result
      - Time
    * - ``prove``
-     - ``smtbmc yices``, k-induction, depth 3
+     - ``smtbmc yices``, k-induction
+     - 3
      - pass, unbounded
-     - 58 s
+     - 16 s
    * - ``cover``
-     - ``smtbmc yices``, depth 30
+     - ``smtbmc yices``
+     - 30
      - ``c_reused_slot_drained`` reached at step 19: the second tagged beat
-       leaves from a slot that held an earlier burst
-     - 94 s
+       leaves from a slot that held an earlier burst, and
+       ``c_last_entry_drained`` at step 14
+     - 22 s
+   * - ``prove_wide``
+     - ``smtbmc bitwuzla``, k-induction
+     - 3
+     - pass, unbounded
+     - 11 s
+   * - ``cover_wide``
+     - ``smtbmc bitwuzla``
+     - 30
+     - ``c_last_entry_drained`` reached at step 20: the second tagged beat
+       is the last beat of a full burst on ID 3
+     - 92 s
+   * - ``prove_slots16``
+     - ``smtbmc bitwuzla``, k-induction
+     - 3
+     - pass, unbounded
+     - 52 s
+   * - ``prove_beats8``
+     - ``smtbmc bitwuzla``, k-induction
+     - 3
+     - pass, unbounded
+     - 21 s
+   * - ``prove_slots16_beats8``
+     - ``smtbmc bitwuzla``, k-induction
+     - 3
+     - pass, unbounded
+     - 80 s
+   * - ``live``
+     - ``smtbmc bitwuzla``, BMC
+     - 24
+     - pass, bounded to 24 cycles
+     - 31 s
+   * - ``cover_live``
+     - ``smtbmc bitwuzla``
+     - 22
+     - ``c_wait_bound`` reached at step 16
+     - 48 s
+   * - ``prove_slots32``
+     - ``smtbmc bitwuzla``, k-induction
+     - 3
+     - pass, unbounded
+     - 236 s
+   * - ``prove_shipped``
+     - ``smtbmc bitwuzla``, k-induction
+     - 3
+     - fail: base case passed, induction step stopped at the 600 s limit
+       without a result
+     - 600 s
 
-The times were measured with ``make -C formal/wf`` on the shared machine
-while other jobs ran. A later run of ``prove`` on the same files took 144 s
-at a load average between 20 and 29 on eight cores. Each task stops at
-600 s, and a failed induction step, an undecided result or the time limit
-makes sby exit non-zero, which fails the target. These results are of the
-tree with three-entry skids. No result of the proof on the two-entry skids
-is recorded.
+``make formal`` runs every task above but the last two, which take too long
+for CI. ``prove_slots32`` has the shipped slots and bursts in flight with
+4-beat bursts and runs in ``make -C formal/wf long``. ``prove_shipped`` runs
+in ``make -C formal/wf shipped`` and fails there by its time-out, so no proof
+covers the shipped sizes, although the RTL is the same parameterized code. Each task stops at 600 s, and a failed assertion, a
+failed induction step, an unreached cover, an undecided result or the time
+limit makes sby exit non-zero, which fails the target.
 
-As a check that the proof can fail, three faults were planted in copies of
-the tree. They are not rows of the planted test bug table.
+The times were measured by running each task of ``make -C formal/wf`` with
+sby, two tasks at a time, on the shared machine at a load average of 9 to 12
+on eight cores. ``prove_shipped`` was run on an earlier state of the harness
+that differs only in its cover and bounded wait sections, which a proof does
+not build. Before the sizes were added, ``prove`` and ``cover`` passed on the
+two-entry skids with the earlier harness in 20 s and 76 s, the cover at the
+same step.
 
-- The drain reads a beat one place early (``<=`` for ``<`` in
-  ``prs_wf_drain_arrived``). A bounded run to depth 20 with the invariants
-  removed from the harness fails ``a_request_order`` and ``a_second_once``
-  at step 7.
-- The output queue's free entry loads on every cycle (``PRELOAD`` 2 in
-  ``prs_wf_out``). A bounded run to depth 20 fails ``a_no_mixed_beat`` at
-  step 14.
-- The skid match is tied low, so the drain can read a beat still in a skid.
-  The induction step fails on ``i_skid_live``.
+``cover_wide`` leaves out the reuse cover (``PRS_WF_NO_REUSE_COVER``). With
+it, a run had reached step 23 without it after 390 s and was stopped, and one
+without the invariants had reached step 22 after 155 s and was stopped. Slot
+reuse at the wider sizes is therefore shown by the induction only, not by a
+cover trace.
+
+As a check that the proofs can fail, faults were planted one at a time in
+copies of the tree. They are deliberate test bugs, not rows of the planted
+test bug table. The tasks ``bmc`` and ``bmc_wide`` (BMC to depth 20) build
+the harness without its invariants (``PRS_WF_NO_INVARIANTS``), so that a
+fault shows in the properties themselves. They are not part of ``make
+formal``. On the design as it is they pass in 168 s and 432 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Task
+     - Outcome
+   * - The drain reads a beat one place early (``<=`` for ``<`` in
+       ``prs_wf_drain_arrived``).
+     - ``bmc``
+     - ``a_request_order`` and ``a_second_once`` fail at step 7
+   * - The output queue's free entry loads on every cycle (``PRELOAD`` 2 in
+       ``prs_wf_out``).
+     - ``bmc``
+     - ``a_first_once`` fails at step 14
+   * - The skid match is tied low, so the drain can read a beat still in a
+       skid.
+     - ``prove``
+     - undecided, the induction step fails ``i_skid_live`` and
+       ``i_skid_data``
+   * - A burst is issued into a slot that is still busy, so an undrained
+       beat is overwritten on slot reuse (the busy check left out of
+       ``prs_wf_issue``).
+     - ``bmc_wide``, ``prove_wide``
+     - ``a_error_with_beat`` and ``a_request_order`` fail at step 19, and
+       the induction step fails ``i_open_lengths``, ``i_next_lap``,
+       ``i_pend_count`` and ``i_port_place``
+   * - The bank write address drops beat bit 1, so beats 0 and 2 of a burst
+       share a word.
+     - ``bmc_wide``, ``prove_wide``
+     - ``a_error_with_beat`` and ``a_request_order`` fail at step 13, and
+       the induction step fails ``i_ram_data``
+   * - The R placement reads the lap counter of ID bit 0 only, so IDs 2 and
+       3 share the laps of IDs 0 and 1.
+     - ``bmc_wide``, ``prove_wide``
+     - ``a_request_order`` fails at step 14, and the induction step fails
+       ``i_pend_count``, ``i_port_place`` and ``i_stage1``
+   * - The drain waits while any beat is in s2, not only its own.
+     - ``live``, ``prove``
+     - ``a_first_leaves`` fails at step 17, while ``prove`` still passes,
+       since no beat is lost or reordered
+
+The small size has neither a second beat bit nor upper ID bits, so only the
+wider tasks can catch the bank address and lap counter faults. The drain
+fault loses and reorders nothing, so only ``live`` catches it. An undecided
+induction step is not a trace from reset, but it fails ``make formal``.
 
 The early drain read was also planted in a copy for the weight fetch unit
-testbench. With ``prs_wf_rob_chk`` left out of the copy's checker list, so
-that its own assertions do not stop the run first, ``a_nothing_unaccepted``
-of ``prs_wf_chk`` fails in the first test at 21 ns.
+testbench, on the tree with three-entry skids. With ``prs_wf_rob_chk`` left
+out of the copy's checker list, so that its own assertions do not stop the
+run first, ``a_nothing_unaccepted`` of ``prs_wf_chk`` failed in the first
+test at 21 ns. That run was not repeated.
 
-The invariants describe two-entry skids (``i_skid_pointers``,
-``i_skid_data``, ``i_skid_unique``). The bound checker of the reorder buffer
-asserts that a skid never takes a beat while full without writing its oldest
-one (``a_skid_no_overflow``), never pops while empty
-(``a_skid_no_underflow``), and that its held entries run from the read
-pointer to the write pointer (``a_skid_ring``). The two-entry skids were
-proved equal at the ports to the earlier three-entry ones by an sby miter
-(``abc pdr``, no depth bound) at 4 slots, 2 IDs, 2-beat bursts and 2-bit
-data, where only bank 0 can fill. A miter at 8 slots, 4 IDs and 4-beat
-bursts did not finish in 1,800 s.
+Skids
+~~~~~
 
-``make model`` (rumur version 2025.02.02) was run again after these changes. The
+The bound checker of the reorder buffer asserts that a skid never takes a
+beat while full without writing its oldest one (``a_skid_no_overflow``),
+never pops while empty (``a_skid_no_underflow``), and that its held entries
+run from the read pointer to the write pointer (``a_skid_ring``). The
+two-entry skids were proved equal at the ports to the earlier three-entry
+ones by an sby miter (``abc pdr``, no depth bound) at
+4 slots, 2 IDs, 2-beat bursts and 2-bit data, where only bank 0 can fill. A
+miter at 8 slots, 4 IDs and 4-beat bursts did not finish in 1,800 s. The
+miter is not in the tree and was not run again.
+
+``make model`` (rumur version 2025.02.02) was run after the skid change. The
 reorder model explored 261,120 states and the tile buffer model 16,033
 states, both without error, in about 10 s each. The models describe the
 protocols and were not changed.
@@ -1025,28 +1243,28 @@ Results
      - k-induction, ``smtbmc yices``
      - 3
      - pass, unbounded
-     - 41 s
+     - 38 s
    * - ``prove_q4``
      - 4
      - 4 bits
      - k-induction, ``smtbmc yices``
      - 3
      - pass, unbounded
-     - 55 s
+     - 70 s
    * - ``cover_q1``
      - 1
      - 2 bits
      - cover, ``smtbmc boolector``
      - 60
      - every cover reached
-     - 5 s
+     - 7 s
    * - ``cover_q4``
      - 4
      - 2 bits
      - cover, ``smtbmc boolector``
      - 60
      - every cover reached
-     - 64 s
+     - 66 s
 
 The cover runs show that the proof is not vacuous. To reach the deep covers in
 time they offer every command, lane row, table and credit as soon as it is
@@ -1081,11 +1299,10 @@ to depth 110 ended at step 30 with an engine error and was not repeated.
 Because the proof is unbounded, no depth has to cover a reuse cycle, and the
 cover table only shows that the harness reaches these states.
 
-The times were measured with ``make -C formal/tilebuf`` on the shared machine
-at a load average between 18 and 23 on six cores. Two earlier runs, before the
-last edits to the harness, took up to 61 s, 91 s, 9 s and 90 s. These
-results predate the array controller's shared constants and the
-``WORD_INDEX_W`` rename. Each tile buffer task stops at 600 s. A failed
+The times were measured by running each task of ``make -C formal/tilebuf``
+with sby, two tasks at a time, on the shared machine at a load average of 9
+to 12 on eight cores. Every cover was reached at the step given above. Each
+tile buffer task stops at 600 s. A failed
 assertion, a failed induction step, an unreached cover, an engine error or a
 time-out makes sby exit non-zero, which fails ``make formal``.
 
@@ -1112,8 +1329,9 @@ undecided, which fails ``make formal``.
 For the tile buffer, the tasks ``bmc_q1`` and ``bmc_q4`` (``smtbmc yices``,
 depth 13, two-bit lane row index, not part of ``make formal``) build the
 harness without its invariants (``PRS_FORMAL_NO_INVARIANTS``), so that a fault
-shows in the properties themselves. On the design as it is they pass in 491 s
-and 144 s. Each fault below was run with the same task:
+shows in the properties themselves. On the design as it is they pass in 130 s
+and 17 s. Each fault below was run with the same task on an earlier tree and
+was not run again on the present one:
 
 .. list-table::
    :header-rows: 1

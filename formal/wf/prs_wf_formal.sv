@@ -5,7 +5,8 @@ module prs_wf_formal #(
     parameter integer BURST_BEATS = 2,
     parameter integer IDS         = 2,
     parameter integer ADDR_W      = 8,
-    parameter integer JOB_BEATS_W = 3
+    parameter integer JOB_BEATS_W = 3,
+    parameter integer WAIT_BOUND  = 64
 ) (
     input wire clk,
     input wire rst_n,
@@ -159,6 +160,40 @@ module prs_wf_formal #(
   assume property (@(posedge clk) !r_fire || (rdata == r_symbol));
   assume property (@(posedge clk) !flush || (flush_req && idle));
 
+`ifdef PRS_WF_LIVE
+  // BOUNDED WAIT
+  // The decoder takes a beat on every cycle, nothing is flushed, and the port
+  // returns a beat on every cycle on which one of its bursts is open, in any
+  // ID order. A tagged beat must then leave within WAIT_BOUND cycles of its R
+  // handshake.
+  localparam integer WAIT_W = 7;
+  reg [WAIT_W-1:0] first_wait;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_wait <= {WAIT_W{1'b0}};
+    end else if (u_env.first_state == 2'd2) begin
+      first_wait <= first_wait + {{(WAIT_W - 1) {1'b0}}, !(&first_wait)};
+    end else begin
+      first_wait <= {WAIT_W{1'b0}};
+    end
+  end
+
+  assume property (@(posedge clk) dec_ready && !flush_req);
+  assume property (@(posedge clk) !(m_rready && (u_env.q_count != 0)) || rvalid);
+
+`ifdef PRS_WF_WAIT_COVER
+  // The bound is reached, so it is tight and the assumptions leave room for
+  // the longest wait.
+  c_wait_bound :
+  cover property (@(posedge clk) rst_n && (first_wait == WAIT_BOUND - 1));
+`else
+  a_first_leaves :
+  assert property (@(posedge clk) !rst_n || (first_wait < WAIT_BOUND));
+`endif
+`endif
+
+`ifndef PRS_WF_NO_INVARIANTS
   // INVARIANTS
   wire first_queued;
   wire second_queued;
@@ -229,5 +264,6 @@ module prs_wf_formal #(
       !rst_n || ((!second_queued || (first_state == 2'd3) || (first_queued && (first_place < second_place)))
       && !(rd_valid && rd_first && second_queued)
       && (!(rd_valid && rd_second) || (first_state == 2'd3) || first_queued)));
+`endif
 
 endmodule

@@ -79,7 +79,7 @@ module prs_wf_formal_env #(
   reg [BEAT_W-1:0] second_beat;
   reg second_err;
   reg second_reused;
-  reg [3:0] bursts;  // saturates, for the cover only
+  reg [SLOT_W:0] bursts;  // saturates, for the cover only
 
   wire first_now = (first_state == TAG_NONE) && ar_fire && first_pick
       && (first_pick_beat <= ar_last);
@@ -104,19 +104,19 @@ module prs_wf_formal_env #(
       r_beat <= {IDS * BEAT_W{1'b0}};
       first_state <= TAG_NONE;
       second_state <= TAG_NONE;
-      bursts <= 4'd0;
+      bursts <= {(SLOT_W + 1) {1'b0}};
     end else if (flush) begin
       q_head <= {IDS * LAP_W{1'b0}};
       q_count <= {IDS * QCOUNT_W{1'b0}};
       r_beat <= {IDS * BEAT_W{1'b0}};
       first_state <= TAG_NONE;
       second_state <= TAG_NONE;
-      bursts <= 4'd0;
+      bursts <= {(SLOT_W + 1) {1'b0}};
     end else begin
       // Port queues
       if (ar_fire) begin
         q_len[ar_label*BEAT_W+:BEAT_W] <= ar_last;
-        bursts <= bursts + {3'd0, bursts != 4'd15};
+        bursts <= bursts + {{SLOT_W{1'b0}}, bursts != {(SLOT_W + 1) {1'b1}}};
       end
       if (r_fire) begin
         if (rlast) begin
@@ -181,7 +181,17 @@ module prs_wf_formal_env #(
 
   // SLOT REUSE
   // The second tagged beat leaves from a slot that held an earlier burst.
+  // The wider sizes leave this cover out, because it lies too deep there.
+`ifndef PRS_WF_NO_REUSE_COVER
   c_reused_slot_drained :
   cover property (@(posedge clk) checked && out_second && second_reused);
+`endif
+
+  // HIGHEST ID AND BEAT
+  // The second tagged beat is the last beat of a full burst on the highest ID.
+  c_last_entry_drained :
+  cover property (@(posedge clk)
+      checked && out_second && (second_label[ID_W-1:0] == IDS - 1)
+      && (second_beat == BURST_BEATS - 1));
 
 endmodule
