@@ -169,8 +169,8 @@ Test plan
        and partial sum (limits in the microarchitecture note, "Accumulator
        bounds"),
        ``make formal`` (no weight beat lost, duplicated or reordered:
-       unbounded through the weight fetch, the tile buffer, the decoder and
-       the gearbox), ``make model`` (reorder and tile buffer
+       unbounded through the weight fetch and the tile buffer at reduced
+       sizes and through the decoder and the gearbox), ``make model`` (reorder and tile buffer
        protocols)
 
 Scratchpad boundaries

@@ -84,7 +84,7 @@ make coverage
 | `make test` | model self-tests, unit testbenches, top-level suites, the planted test bugs (the units' on their testbenches and the sequencer's on 24-lane copies of the block), and the proofs of `make formal` |
 | `make test RTL_COVERAGE=1` | the same with coverage counters in every simulator, each run writing its data |
 | `make coverage` | reads that data and fails under 90 % of lines or branches of the RTL in build D or build R at 96 lanes, or on a cover point of the test plan that is not hit and not listed (Verification, Cover points) |
-| `make formal` | SymbiYosys proofs of beat order through the weight fetch and the tile buffer (unbounded), the decoder and its gearbox (unbounded at both widths) |
+| `make formal` | SymbiYosys proofs of beat order through the weight fetch and the tile buffer (unbounded at reduced sizes), the decoder and its gearbox (unbounded at both widths), and a bounded wait check of the weight fetch |
 | `make test-top-l24-full` | every top-level test at `LANES` = 24 in both builds, outside CI |
 | `make test-top-full` | every top-level test on every model, outside CI |
 | `make synth` | full-size synthesis and static timing on ASAP7 (Synthesis and timing) |
@@ -341,10 +341,15 @@ the flow times are of that machine.
   stages that each assume only facts proved by other stages. Only the first
   trit of each group is observed, and the decoder is proved in build D without
   flush, so offset and residual beats and the flush are not covered. The weight
-  fetch proof is unbounded at two IDs, four slots and two-beat bursts only,
-  with results recorded on the reorder buffer's three-entry skids and none on
-  its two-entry skids. The tile buffer's proof is unbounded at a 4-bit lane
-  row index. No proof covers liveness.
+  fetch proof is unbounded at up to four IDs with 16 slots and 8-beat bursts,
+  and with 32 slots and 4-beat bursts (`make -C formal/wf long`, outside CI).
+  At the shipped sizes (32 slots, 16 bursts in flight, 16-beat bursts) its
+  induction step does not finish in 600 s (`make -C formal/wf shipped`,
+  outside CI, fails). The tile buffer's proof is unbounded at a 4-bit lane
+  row index. No proof covers liveness. One bounded check at two IDs and four
+  slots shows that, with the port and the decoder never pausing, every beat
+  leaves the weight fetch within 9 cycles of its R handshake in every trace
+  of 24 cycles.
 - The activation unit's per-token sums (`prs_act_tsum`) have no reset, so
   their use is asserted in the bound checkers. Each sum is written once per
   job and before its token is counted (`a_tsum_once`, `a_count_has_sums`). In
