@@ -214,30 +214,27 @@ def expect_clean(tb, outcomes, count=1):
 
 # JOBS
 
-@cocotb.test()
-async def test_gate_two_bit_job(dut):
-    """Batch 1, K = 384, N = 32, two-bit packing, per-row scales, from the ring to BF16 outputs."""
+async def run_one_job(dut, seed, *shape, **options):
     started = time.monotonic()
-    tb, watch = await start(dut, 31)
+    tb, watch = await start(dut, seed)
 
-    image = tb.factory.make(32, 384, pk.PACK_2BIT, st.SCALE_ROW)
+    image = tb.factory.make(*shape, **options)
     outcomes = await tb.run_jobs([image])
     expect_clean(tb, outcomes)
     watch.check(tb.log)
     tb.log.info("job checked after %.0f s of wall time", time.monotonic() - started)
+
+
+@cocotb.test()
+async def test_gate_two_bit_job(dut):
+    """Batch 1, K = 384, N = 32, two-bit packing, per-row scales, from the ring to BF16 outputs."""
+    await run_one_job(dut, 31, 32, 384, pk.PACK_2BIT, st.SCALE_ROW)
 
 
 @cocotb.test()
 async def test_gate_three_of_four_group_batch(dut):
     """Batch 3, K = 450 (two slices), N = 37, three-of-four packing, per-group scales."""
-    started = time.monotonic()
-    tb, watch = await start(dut, 32)
-
-    image = tb.factory.make(37, 450, pk.PACK_3OF4, st.SCALE_GROUP_MODE, batch=3)
-    outcomes = await tb.run_jobs([image])
-    expect_clean(tb, outcomes)
-    watch.check(tb.log)
-    tb.log.info("job checked after %.0f s of wall time", time.monotonic() - started)
+    await run_one_job(dut, 32, 37, 450, pk.PACK_3OF4, st.SCALE_GROUP_MODE, batch=3)
 
 
 # RESET IN A JOB

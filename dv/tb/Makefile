@@ -123,14 +123,7 @@ $(RESULTS_DIR)/%.xml:
 	  COCOTB_RESULTS_FILE=$@ timeout -k 10 $(TEST_TIMEOUT) $(SIM_BUILD)/Vtop $(SIM_ARGS) $(EXTRA_ARGS) \
 	  $(COCOTB_PLUSARGS) > $(RESULTS_DIR)/$*.log 2>&1; echo $$? > $(RESULTS_DIR)/$*.rc
 
-# The file is replaced only when the list changed, so the model is rebuilt
-# then and not after other edits of this file.
-.PHONY: vpi-config
-$(VPI_CONFIG): vpi-config | $(SIM_BUILD)
-	@printf '`verilator_config\n' > $@.new
-	@$(foreach signal,$(VPI_SIGNALS),printf 'public_flat_rw -module "%s" -var "%s"\n' \
-	  '$(word 1,$(subst :, ,$(signal)))' '$(word 2,$(subst :, ,$(signal)))' >> $@.new;)
-	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
+include $(REPO)/dv/vpi.mk
 
 include $(shell cocotb-config --makefiles)/Makefile.sim
 

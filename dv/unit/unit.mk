@@ -46,14 +46,7 @@ define check_results
 endef
 $(COCOTB_RESULTS_FILE): _rm_results
 
-# The file is replaced only when the list changed, so the model is rebuilt
-# then and not after other edits of the unit's Makefile.
-.PHONY: vpi-config
-$(VPI_CONFIG): vpi-config | $(SIM_BUILD)
-	@printf '`verilator_config\n' > $@.new
-	@$(foreach signal,$(VPI_SIGNALS),printf 'public_flat_rw -module "%s" -var "%s"\n' \
-	  '$(word 1,$(subst :, ,$(signal)))' '$(word 2,$(subst :, ,$(signal)))' >> $@.new;)
-	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
+include $(REPO)/dv/vpi.mk
 
 # Set for the Verilator step only, so that a make called from this one does
 # not inherit the file of this build.
