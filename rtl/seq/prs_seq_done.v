@@ -83,13 +83,13 @@ module prs_seq_done #(
 
   // COMMITS
   // Blocks commit in ring order, one at a time, so a block writes only after
-  // every earlier block has all its write responses.
-  // A failed write of the oldest job's last block arrives after the pointer has
-  // moved to the next job, and clears pending in the cycle its error becomes
-  // final. Hold the next job's commit then, because the flush request follows
-  // one cycle later.
-  wire older_failed = (commit_ptr != oldest) && err_final[oldest];
-  wire commit_go = !pending && can_commit[commit_ptr] && !older_failed && !prs_seq_flush_req &&
+  // every earlier block has all its write responses. A job's blocks wait for
+  // the record of the job before it, so that a failed record write finds no
+  // output of a later job written or in flight, and a failed write of the
+  // older job's last block, whose error becomes final after the pointer has
+  // moved on, holds the next job until the flush.
+  wire older_open = (commit_ptr != oldest);
+  wire commit_go = !pending && can_commit[commit_ptr] && !older_open && !prs_seq_flush_req &&
       !err_active;
   wire leave_go = all_committed[commit_ptr];
 
