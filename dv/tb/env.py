@@ -419,13 +419,22 @@ class Testbench:
         if backpressure:
             self.apply_backpressure(backpressure)
 
+    def pause_channels(self):
+        """Every channel of the data-port RAM and the AXI-Lite master that apply_backpressure pauses."""
+        return (self.ram.write_if.aw_channel, self.ram.write_if.w_channel, self.ram.write_if.b_channel,
+                self.ram.read_if.ar_channel, self.ram.read_if.r_channel,
+                self.axil.write_if.aw_channel, self.axil.write_if.w_channel, self.axil.write_if.b_channel,
+                self.axil.read_if.ar_channel, self.axil.read_if.r_channel)
+
     def apply_backpressure(self, fraction):
-        rng = self.rng
-        for channel in (self.ram.write_if.aw_channel, self.ram.write_if.w_channel, self.ram.write_if.b_channel,
-                        self.ram.read_if.ar_channel, self.ram.read_if.r_channel,
-                        self.axil.write_if.aw_channel, self.axil.write_if.w_channel, self.axil.write_if.b_channel,
-                        self.axil.read_if.ar_channel, self.axil.read_if.r_channel):
-            channel.set_pause_generator(pause_generator(rng, fraction))
+        """Pause every channel on a fraction of cycles, or on none for 0."""
+        for channel in self.pause_channels():
+            if fraction:
+                channel.set_pause_generator(pause_generator(self.rng, fraction))
+            else:
+                # cocotbext-axi leaves a channel at the generator's last value when the generator is cleared
+                channel.clear_pause_generator()
+                channel.pause = False
 
     # RESET
 
@@ -689,6 +698,13 @@ class Testbench:
                 b = late[0]
                 violations.append(f"{job}: record issued at edge {issued} before the response of output "
                                   f"AW {b.address:#x} (AW edge {b.edge}, B edge {b.b_edge})")
+            answered = record.b_edge
+            ahead = [b for b, where in placed.items() if where[0] == position + 1
+                     and (answered is None or b.edge <= answered)]
+            if ahead:
+                b = ahead[0]
+                violations.append(f"{job}: output AW {b.address:#x} of the next job at edge {b.edge} before the "
+                                  f"record's response (B edge {answered})")
             if outcome.code not in (jb.ERR_NONE, jb.ERR_REC_WRITE):
                 violations += self.check_drained(job, issued, epoch_outputs, reads, weights)
         state["cursor"] += len(fresh)

@@ -10,10 +10,18 @@ from test_top import (RING_BASE, RING_SLOTS, abort_then_resume, expect_codes, fi
 from wport import Hold
 
 
+def image_tiles(image):
+    """Tiles of a job's stream, with the offset and residual parts its FLAGS select."""
+    d = image.desc
+    affine = bool(d.flags & jb.FLAG_AFFINE)
+    residuals = bool(d.flags & jb.FLAG_RESIDUALS)
+    return st.tile_layout(d.n, d.k, d.packing, d.scale, affine, residuals)
+
+
 def stream_byte(image, tile_index, group):
     """Stream offset of the byte holding group `group` of a tile's weight part, for the two byte packings."""
     d = image.desc
-    tile = st.tile_layout(d.n, d.k, d.packing, d.scale)[tile_index]
+    tile = image_tiles(image)[tile_index]
     per_beat = pk.GROUPS_PER_BEAT[d.packing]
     beat, position = divmod(group, per_beat)
     if d.packing == pk.PACK_2BIT:
@@ -29,8 +37,7 @@ def poison(image, offset, value):
 
 
 def set_scale(image, tile_index, entry, bits):
-    d = image.desc
-    tile = st.tile_layout(d.n, d.k, d.packing, d.scale)[tile_index]
+    tile = image_tiles(image)[tile_index]
     assert entry < tile.entries, f"tile {tile_index} has {tile.entries} scale entries"
     offset = tile.scale_start * 64 + 2 * entry
     stream = bytearray(image.stream)
@@ -56,7 +63,7 @@ def error_row(image, address):
     """First row of the row block whose tile holds a weight beat."""
     d = image.desc
     beat = (address - d.w_addr) // 64
-    tile = next(t for t in st.tile_layout(d.n, d.k, d.packing, d.scale) if t.start <= beat < t.end)
+    tile = next(t for t in image_tiles(image) if t.start <= beat < t.end)
     return tile.row0
 
 
@@ -567,7 +574,7 @@ def plant_errors(tb, image, count):
     """Plant count errors of random kinds at random places. Returns their descriptions."""
     rng = tb.rng
     d = image.desc
-    tiles = st.tile_layout(d.n, d.k, d.packing, d.scale)
+    tiles = image_tiles(image)
     planted = []
     # any activation error comes before every weight error, so activation errors are kept rare
     kinds = ["weight read", "weight read", "scale", "scale", "output write", "output write", "short"]

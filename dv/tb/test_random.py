@@ -10,8 +10,8 @@ from prs_model import build as bd
 from prs_model import job as jb
 from prs_model import packing as pk
 from prs_model import stream as st
-from test_errors import field_cases, poison
-from test_top import RING_BASE
+from test_errors import field_cases, image_tiles, poison, set_scale, stream_byte
+from test_top import RING_BASE, resume_and_check
 
 # PRS_RANDOM_JOBS sets the length of a run
 JOBS = int(os.environ.get("PRS_RANDOM_JOBS", "24"))
@@ -229,13 +229,6 @@ def make_image(tb, plan, previous):
                            residuals=plan.residuals)
 
 
-def job_tiles(tb, image):
-    d = image.desc
-    affine = bool(tb.config.build_r and d.flags & jb.FLAG_AFFINE)
-    residuals = bool(tb.config.build_r and d.flags & jb.FLAG_RESIDUALS)
-    return st.tile_layout(d.n, d.k, d.packing, d.scale, affine, residuals)
-
-
 def plant_error(tb, rng, image, kind, slot):
     """Plant one error of a kind in a job.
 
@@ -245,7 +238,7 @@ def plant_error(tb, rng, image, kind, slot):
     d = image.desc
     code = ERROR_CODES.get(kind)
     decerr = bool(rng.integers(0, 2))
-    tiles = job_tiles(tb, image)
+    tiles = image_tiles(image)
     beats = len(image.stream) // 64
     if kind == "descriptor read":
         return f"read error on slot {slot:#x}", [("d_read", slot, decerr)], code
@@ -266,26 +259,22 @@ def plant_error(tb, rng, image, kind, slot):
         beat = int(rng.integers(0, beats))
         return f"read error on stream beat {beat}", [("w_read", d.w_addr + 64 * beat, decerr)], code
     if kind == "code":
-        tile = draw(rng, tiles)
+        index = int(rng.integers(0, len(tiles)))
+        tile = tiles[index]
         group = int(rng.integers(0, tile.rows * tile.groups))
-        beat, position = divmod(group, pk.GROUPS_PER_BEAT[d.packing])
-        base = (tile.weight_start + beat) * 64
+        offset = stream_byte(image, index, group)
         if d.packing == pk.PACK_2BIT:
-            offset = base + position
             value = image.stream[offset] | 3 << 2 * int(rng.integers(0, 4))
         else:
-            offset = base + 4 * position // 5
             value = int(rng.integers(243, 256))
         poison(image, offset, value)
         return f"byte {value:#04x} at stream offset {offset:#x} (block {tile.block} slice {tile.slice})", [], code
     if kind == "scale":
-        tile = draw(rng, [t for t in tiles if t.entries])
+        index = draw(rng, [i for i, t in enumerate(tiles) if t.entries])
+        tile = tiles[index]
         entry = int(rng.integers(0, tile.entries))
         bits = int(rng.integers(0, 2)) << 15 | 0x7F80 | int(draw(rng, (0, 1, 0x7F)))
-        offset = tile.scale_start * 64 + 2 * entry
-        stream = bytearray(image.stream)
-        stream[offset:offset + 2] = bits.to_bytes(2, "little")
-        image.stream = bytes(stream)
+        offset = set_scale(image, index, entry, bits)
         return f"scale {bits:#06x} at stream offset {offset:#x} (block {tile.block} slice {tile.slice})", [], code
     if kind == "short" and beats > 1:
         d.w_len = 64 * int(rng.integers(1, beats))
@@ -338,13 +327,6 @@ def remove_faults(tb, faults):
 
 # PORTS
 
-def data_channels(tb):
-    return (tb.ram.write_if.aw_channel, tb.ram.write_if.w_channel, tb.ram.write_if.b_channel,
-            tb.ram.read_if.ar_channel, tb.ram.read_if.r_channel,
-            tb.axil.write_if.aw_channel, tb.axil.write_if.w_channel, tb.axil.write_if.b_channel,
-            tb.axil.read_if.ar_channel, tb.axil.read_if.r_channel)
-
-
 def apply_knobs(tb, knobs):
     port = tb.wport
     port.latency = knobs.w_latency
@@ -353,13 +335,7 @@ def apply_knobs(tb, knobs):
     port.spread = knobs.spread
     port.shuffle = knobs.shuffle
     port.ar_gap = knobs.ar_gap
-    if knobs.backpressure:
-        tb.apply_backpressure(knobs.backpressure)
-    else:
-        # clearing a pause generator leaves the channel at its last pause value, so it is released here
-        for channel in data_channels(tb):
-            channel.clear_pause_generator()
-            channel.pause = False
+    tb.apply_backpressure(knobs.backpressure)
     if tb.b_delay is not None:
         tb.b_delay.latency = knobs.b_latency
 
@@ -384,22 +360,6 @@ async def submit(tb, images, knobs, budget):
     await ClockCycles(tb.dut.clk, knobs.gap)
     head = tb.write_descriptors(images[knobs.split:])
     await tb.write_reg(jb.REG_RING_HEAD, head)
-    outcomes = tb.model.run(tb.model_mem, tb.faults)
-    await tb.wait_irq(budget)
-    await tb.settle(budget)
-    tb.locate_write_errors(outcomes)
-    await tb.check(outcomes, images)
-    return outcomes
-
-
-async def resume(tb, images, budget):
-    """RESUME after an abort and check the jobs that then run.
-
-    Unlike resume_and_check this takes an output write error's location from
-    the port record, because a job run after RESUME may carry one.
-    """
-    await tb.clear_irq()
-    await tb.write_reg(jb.REG_CTRL, 0x3)
     outcomes = tb.model.run(tb.model_mem, tb.faults)
     await tb.wait_irq(budget)
     await tb.settle(budget)
@@ -486,7 +446,7 @@ async def test_random_jobs(dut):
                 await tb.write_reg(jb.REG_CTRL, 0x3)
                 await tb.check_registers()
                 break
-            outcomes = await resume(tb, images, budget)
+            outcomes = await resume_and_check(tb, images, budget)
         tb.clear_faults()
         await tb.clear_irq()
         position += len(chunk)

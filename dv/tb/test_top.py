@@ -605,6 +605,44 @@ async def test_backpressure(dut):
     expect_codes(outcomes, [0] * len(images))
 
 
+RELEASE_CYCLES = 300
+
+
+async def data_ar_count(dut, cycles):
+    """(cycles with ARVALID, AR handshakes) on m_axi_d over the next cycles."""
+    valid = accepted = 0
+    for _ in range(cycles):
+        await RisingEdge(dut.clk)
+        if int(dut.m_axi_d_arvalid.value):
+            valid += 1
+            accepted += int(dut.m_axi_d_arready.value)
+    return valid, accepted
+
+
+@cocotb.test()
+async def test_backpressure_released(dut):
+    """Every port channel paused on every cycle in mid-job, then backpressure set to 0: the job must run to its checks."""
+    tb = await start(dut, 29)
+    image = tb.factory.make(40, 300)
+    tb.place(image)
+    await tb.write_reg(jb.REG_RING_HEAD, tb.write_descriptors([image]))
+
+    tb.apply_backpressure(1.0)
+    valid, accepted = await data_ar_count(dut, RELEASE_CYCLES)
+    tb.log.info("paused: ARVALID on %d of %d cycles, %d accepted", valid, RELEASE_CYCLES, accepted)
+    assert valid and not accepted, f"ARVALID on {valid} cycles and {accepted} AR handshakes while paused"
+
+    tb.apply_backpressure(0)
+    paused = [channel for channel in tb.pause_channels() if channel.pause]
+    assert not paused, f"{len(paused)} channels still paused after backpressure was set to 0"
+    outcomes = tb.model.run(tb.model_mem, tb.faults)
+    budget = tb.cycle_budget([image])
+    await tb.wait_irq(budget)
+    await tb.settle(budget)
+    await tb.check(outcomes, [image])
+    expect_codes(outcomes, [0])
+
+
 @cocotb.test()
 async def test_ring_wrap(dut):
     """Eleven jobs through a four-slot ring, so indices wrap twice."""
@@ -1046,13 +1084,15 @@ def full_job(tb, index=0, flags=jb.FLAG_IRQ):
     return tb.factory.make(2, k, pk.PACKINGS[index % 3], st.SCALE_MODES[index % 3], batch=batch, flags=flags)
 
 
-async def resume_and_check(tb, images):
+async def resume_and_check(tb, images, budget=None):
+    """RESUME a halted ring and check the jobs that then run, as run_jobs does."""
     await tb.clear_irq()
     await tb.write_reg(jb.REG_CTRL, 0x3)
     outcomes = tb.model.run(tb.model_mem, tb.faults)
-    budget = tb.cycle_budget(images)
+    budget = budget or tb.cycle_budget(images)
     await tb.wait_irq(budget)
     await tb.settle(budget)
+    tb.locate_write_errors(outcomes)
     await tb.check(outcomes, images)
     return outcomes
 
@@ -1228,6 +1268,31 @@ async def test_error_write_then_next_job(dut):
 
 
 @cocotb.test()
+async def test_error_write_after_resume(dut):
+    """SLVERR on the last output beat of a job that runs only after RESUME, behind an illegal code.
+
+    The record must carry the AWADDR of the burst over the faulted beat.
+    """
+    tb = await start(dut, 56)
+    bad = tb.factory.make(50, 500)
+    tile = st.tile_layout(bad.desc.n, bad.desc.k, bad.desc.packing, bad.desc.scale)[0]
+    stream = bytearray(bad.stream)
+    stream[tile.weight_start * 64 + 5] |= 0x30
+    bad.stream = bytes(stream)
+    second = tb.factory.make(300, 400)
+    beat = second.desc.y_addr + 2 * 299 - (2 * 299) % 64
+    tb.faults.write.add(beat)
+    outcomes = await tb.run_jobs([bad, second])
+    expect_codes(outcomes, [jb.ERR_W_CODE])
+
+    outcomes = await resume_and_check(tb, [second])
+    expect_codes(outcomes, [jb.ERR_Y_WRITE])
+    assert [b.block for b in outcomes[0].blocks] == [0]
+    tb.log.info("faulted beat %#x, record location %#x", beat, outcomes[0].location)
+    await resume_full(tb, index=1)
+
+
+@cocotb.test()
 async def test_error_last_tile_held(dut):
     """A five-trit job whose only tile is its last: an illegal byte in row 255, then SLVERR on its last beat.
 
@@ -1362,6 +1427,27 @@ async def test_error_record_write_after_field_error(dut):
     assert responses == [("B", 0, jb.RESP_SLVERR)], f"error responses on m_axi_d: {responses}"
     assert bytes(tb.mem.read(slot, 64)) == bad.desc.pack(), "the failing slot no longer holds its descriptor"
     await resume_full(tb, index=2)
+
+
+@cocotb.test()
+async def test_error_record_write_job_behind(dut):
+    """SLVERR on the record of a job that completes, with a small job already fetched behind it.
+
+    The job behind must be stopped and nothing of it written, and the ring
+    halts with code 0x31 at the record address.
+    """
+    tb = await start(dut, 58, slots=4)
+    outcomes = await tb.run_jobs([tb.factory.make(20, 200)])
+    expect_codes(outcomes, [0])
+    await tb.clear_irq()
+    failing = tb.factory.make(40, 300)
+    behind = tb.factory.make(30, 256)
+    slot = tb.model.slot_address(tb.model.head)
+    tb.faults.write.add(slot)
+    outcomes = await tb.run_jobs([failing, behind])
+    expect_codes(outcomes, [jb.ERR_REC_WRITE])
+    assert outcomes[0].location == slot
+    await resume_full(tb, [behind])
 
 
 @cocotb.test()
