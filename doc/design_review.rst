@@ -557,3 +557,17 @@ use the same columns.
      - the top-level build R suites (the load checks bind to ``prs_top``),
        the activation and correction unit testbenches, each assertion shown
        to fire on a planted fault in a copy of the tree
+   * - CR-36
+     - A failed completion record write, with the next job already running,
+       left the ring busy for good. The error sequence raised its flush
+       request while a row block of the next job was committed, its writes
+       stopped under the request, so the block never reported its status and
+       the drain never ended. The next job's outputs could also be written
+       before the failed record was answered.
+     - high
+     - A job's row blocks commit only once the record of the job before it
+       has been acknowledged, so a failed record write finds nothing of a
+       later job committed (interface specification, "Ordering").
+     - ``test_error_record_write_job_behind`` (top level, every model in
+       CI), ``test_random_jobs`` at seed 12 in build R at 24 lanes, and the
+       record-before-next-job check in the top-level environment

@@ -643,7 +643,9 @@ Ordering
   job order.
 - A completion record is written after all its job's output responses, and
   records are written in ring order. The interrupt follows the record's
-  write response.
+  write response. A job's output writes are issued only after the record of
+  the job before it has received its response, so a failed record write
+  leaves no output of a later job written.
 - Every job may read its weights before earlier jobs finish, FENCE or not,
   and a job without FENCE its activations too. Software may place a job's
   activations in an earlier job's outputs only with FENCE. Without it, the

@@ -72,7 +72,8 @@ Test plan
        job's last word next to a live job's first word, see "Scratchpad
        boundaries"), ``test_fence_response_latency`` (a FENCE job on an
        earlier job's outputs, with every write response held 200 cycles),
-       ``test_ring_writes_clear_indices``
+       ``test_ring_writes_clear_indices``, ``test_backpressure_released``
+       (data port backpressure set and then removed in a running job)
    * - Random
      - ``test_random_jobs`` draws a queue of ``PRS_RANDOM_JOBS`` jobs (24 by
        default) from ``SEED``, through a ring of 3 to 12 slots filled several
@@ -82,9 +83,11 @@ Test plan
        and residuals. Weight latency, RVALID stalls, ID reordering, data port
        backpressure and write response delay are drawn per queue. About one
        job in eight carries one error of thirteen kinds, and each abort is
-       followed by RESUME. CI runs it at the default seed on every model,
-       and seeds 1 to 10 at 24 lanes and 1 to 3 at 96 lanes in both builds
-       passed outside CI
+       followed by RESUME. CI runs it at the default seed on every model.
+       Outside CI, seeds 1 to 16 at 24 lanes and 1 to 3 and 11 at 96 lanes
+       ran in both builds. Seed 12 in build R at 24 lanes found the hang
+       of design review row CR-36 and passes since its fix, and every other
+       run passed
    * - Activations
      - ``test_activation_corners``, ``test_activation_directed``,
        ``test_quantize_buffer_full`` (quantize reads outstanding past the room
@@ -107,7 +110,10 @@ Test plan
        ``test_error_abort_frees_scratchpad``,
        ``test_error_write_then_next_job``, ``test_error_last_tile_held``,
        ``test_error_write_holds_next_block``, ``test_error_first_in_order``,
-       ``test_error_record_write_after_field_error``, and in ``test_errors.py`` every descriptor code
+       ``test_error_record_write_after_field_error``,
+       ``test_error_record_write_job_behind`` (SLVERR on a record with the
+       next job already running), ``test_error_write_after_resume``, and in
+       ``test_errors.py`` every descriptor code
        (``test_error_fields_a`` to ``_c``) with values just past each limit,
        values whose set bits lie above a narrower field (BATCH 0x11, N
        0x8000_0001, K 0x0001_0080), reserved fields with only bit 0, bit 31
