@@ -214,12 +214,12 @@ figures are the requirement's.
 | Array use, three-of-four, K = N = 2,048, read latency 180 | at least 86 of 96 lookups per cycle | 92.1 | `make test` (`test_target_array_use`) |
 | Batch 8 against batch 1, three-of-four, same shape | at most 1.15 times the cycles per token, same weight beats | 0.966 | `make test` (`test_target_batch8`) |
 | Idle array cycles at a packing change, every ordered pair | at most 64 | 20 | `make test` (`test_target_packing_change`) |
-| Full-size synthesis, LANES = 96, build D, ASAP7 WC, 575 MHz, shipped RTL | no negative setup slack | +48.5 ps, 443,420 instances, 29 SRAM macros | `make synth` |
-| Synthesis of the layout configuration, LANES = 24, build D, shipped RTL | no negative setup slack | +249.2 ps, 205,288 instances, 29 SRAM macros | `make synth LANES=24` |
-| Full-size synthesis, LANES = 96, build R, ASAP7 WC, 575 MHz, shipped RTL | no negative setup slack | +251.1 ps, 525,380 instances, 34 SRAM macros | `make synth BUILD_R=1` |
-| Synthesis of the layout configuration, LANES = 24, build R, shipped RTL | no negative setup slack | +174.2 ps, 273,016 instances, 34 SRAM macros | `make synth LANES=24 BUILD_R=1` |
+| Full-size synthesis, LANES = 96, build D, ASAP7 WC, 575 MHz, RTL before the record gate | no negative setup slack | +48.5 ps, 443,420 instances, 29 SRAM macros | `make synth` |
+| Synthesis of the layout configuration, LANES = 24, build D, RTL before the record gate | no negative setup slack | +249.2 ps, 205,288 instances, 29 SRAM macros | `make synth LANES=24` |
+| Full-size synthesis, LANES = 96, build R, ASAP7 WC, 575 MHz, RTL before the record gate | no negative setup slack | +251.1 ps, 525,380 instances, 34 SRAM macros | `make synth BUILD_R=1` |
+| Synthesis of the layout configuration, LANES = 24, build R, RTL before the record gate | no negative setup slack | +174.2 ps, 273,016 instances, 34 SRAM macros | `make synth LANES=24 BUILD_R=1` |
 | Largest unit of the 24-lane engine | at most about 60,000 cells, to be laid out alone | 55,149 (array, build R), 53,632 (correction unit, build R), 50,985 (array, build D), unit runs on the tree with `prs_ram_sp_keep` | `make synth UNIT=lut LANES=24 BUILD_R=1`, `make synth UNIT=cor LANES=24 BUILD_R=1`, `make synth UNIT=lut LANES=24` |
-| Gate-level jobs and resets, 24-lane netlist | pass | all four tests pass (95 s, 234 s, 163 s and 35 s on the 205,288-instance netlist of the shipped RTL) | `make gate` |
+| Gate-level jobs and resets, 24-lane netlist | pass | all four tests pass (95 s, 234 s, 163 s and 35 s on the 205,288-instance netlist of the RTL before the record gate) | `make gate` |
 | Layout, every unit at LANES = 24 | every net routed, no DRC, no negative setup or hold slack at WC and BC | not met, see Physical design | `make pnr` |
 
 The weight port figure cannot reach 90 % under these stalls. The first beat
@@ -236,7 +236,10 @@ K = 32,768 leaves the array idle on 8.1 % of its cycles at 96 lanes
 (`test_group_k_32768_array_idle`, 14.9 % before dequantize returned credits
 on room).
 
-All four syntheses are of the shipped RTL. The 96-lane build D run and both
+All four syntheses and the gate-level netlist are of the RTL before the
+record gate, the one comparator in `prs_seq_done` that holds a job's row
+block commits until the previous job's record is acknowledged (design
+review row CR-36). Every other line of RTL is as shipped. The 96-lane build D run and both
 24-lane runs are worst on the activation fetch's head flag into the absmax
 address (+48.5 ps at 96 lanes). The 96-lane build R run is worst from the
 decoder's input buffer into the gearbox queue (+251.1 ps). Hold is printed
@@ -264,7 +267,10 @@ neighbouring units launch and capture on the same tree.
 | `prs_dq` | | | | | | | stopped in clock tree synthesis at the flow's hold buffer limit (worst hold -151.2 ps before repair ended), first attempt |
 | `prs_act`, `prs_lut`, `prs_cor` | | | | | | | not laid out on the shipped RTL |
 
-Every figure is from `make pnr UNIT=<unit>` on the shipped RTL of its unit,
+Every figure is from `make pnr UNIT=<unit>` on the shipped RTL of its unit
+(the sequencer's before the record gate), the sequencer, weight fetch,
+decoder and table builder runs with the flow's default clustering of macro
+clock pins (four within 168 um, since set to two within 60 um),
 with 10 ps of hold uncertainty and a 20 ps hold margin, and macros counted
 with the instances. The weight fetch run predates a rewrite of the gated
 FIFO's pointer rotation into the same logic. The script `syn/pnr.sh` reads
@@ -314,7 +320,8 @@ the flow times are of that machine.
   buffer holds 512, so no quantize read waits for room. Both pass at 24
   lanes.
 - The layout is not signed off (`make pnr`). The sequencer, the weight
-  fetch, the decoder and the table builder pass on the shipped RTL (see
+  fetch, the decoder and the table builder pass on the shipped RTL (the
+  sequencer's before the record gate, see
   Physical design), the decoder with only +13.7 ps of setup slack at WC. The
   first dequantize run stopped in clock tree synthesis at the flow's hold
   buffer limit, 151.2 ps short at the scale store's macro data pins. The
@@ -368,7 +375,7 @@ the flow times are of that machine.
 - Top-level tests with N = 32,768 or 65,536 at batch 4 and 8 run only under
   `PRS_LONG=1`, because the bit-exact model is slow on them.
 - CI runs the `L24_TESTS` and `R24_TESTS` subsets at 24 lanes. The full
-  24-lane suites (`make test-top-l24-full`) on the shipped RTL gave build D
+  24-lane suites (`make test-top-l24-full`) on the RTL before the record gate gave build D
   78 passed and 4 listed, and build R 108 passed and 4 listed, none failed.
 - Cover points not hit at 96 lanes and listed in `dv/coverage_waivers.txt`:
   `c_act_buffer_full` and `c_abort_full_buffers` (a full quantize buffer,
