@@ -118,7 +118,8 @@ L24_TESTS := test_gemv_two_bit_2048 test_k_range test_n_range test_five_trit tes
   test_reset_mid_job test_reset_first_cycle_access test_target_packing_change \
   test_registers test_error_ring_access test_error_descriptor_field test_reset_drain_sweep \
   test_quantize_buffer_full test_error_abort_full_buffers_paced test_scratchpad_odd_sweep \
-  test_error_abort_full_buffers test_random_jobs test_error_record_write_job_behind
+  test_error_abort_full_buffers test_random_jobs test_error_record_write_job_behind \
+  test_error_write_holds_next_block
 
 # Build R runs its own tests and a main-path subset of build D's on the
 # 96-lane model, so CI keeps to its time budget. make test-top-full runs every

@@ -2036,7 +2036,12 @@ the same run. ``make mutants`` runs every row.
 - The sequencer's rows (M01, M08, M15, M16, M23, M30) run one top-level test
   each on a 24-lane build D copy of the whole block, a short test that kills
   the row. Each of these tests is in ``L24_TESTS``, so a row runs only
-  after its test has passed on the 24-lane model without a planted line. The runner names the sources of a copy relative to
+  after its test has passed on the 24-lane model without a planted line.
+  M08 (the commit that never waits for a block's write status) ran
+  ``test_k_range`` until jobs waited for the previous job's record before
+  committing, which made it survive there. It now runs
+  ``test_error_write_holds_next_block``, where a block's failed write must
+  hold the next block. The runner names the sources of a copy relative to
   ``dv/tb`` and compiles through ccache when it is installed, so a copy's
   generated C++ differs from that of the unplanted tree only where the
   planted line is, and its model build reuses the other objects. In one such
@@ -2147,7 +2152,7 @@ repeated on a later tree (Survivors and equivalence proofs).
    * - M08
      - ``seq``
      - control
-     - ``dv/tb:test_k_range LANES=24``
+     - ``dv/tb:test_error_write_holds_next_block LANES=24``
      - killed
      - killed
    * - M09
