@@ -368,6 +368,13 @@ the flow times are of that machine.
 - At 96 lanes the array's tables are 78 % of its cells (120,675 of 154,688 in
   its unit run), and dequantize grew by about 23,000 cells in build R with the
   side-by-side packed path.
+- `prs_entry_store` writes only in cycles without a bank read, so it does not
+  bound how long a write waits. Its users (dequantize scales, correction
+  offsets) read only regions whose writes are complete, so a write waits
+  only for reads of earlier regions. `a_wait_other_region` asserts the part
+  the store can see, and no progress property is asserted. The longest wait
+  seen was 2 cycles, and the correction unit testbench never made a write
+  wait.
 - Some accumulator bounds are asserted only at the top level, because the
   array and dequantize testbenches drive correction entries and spans past
   the derived limits; inside the adder trees a stage is checked only when its
