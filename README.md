@@ -167,18 +167,22 @@ CI time of the test command, as measured:
 
 | Run | Tree | Time |
 |---|---|---|
-| clean-clone `.ci/run`, eight cores, beside one synthesis run | the shipped RTL | 1,200 s (20.0 minutes), passed |
+| clean-clone `.ci/run`, eight cores, beside one layout run using five threads | the shipped RTL, with the random job queue and the unbounded decoder proofs | 1,852 s (30.9 minutes), passed |
+| clean-clone `.ci/run`, eight cores, beside one synthesis run | before the record gate, the random job queue and the wider proofs | 1,200 s (20.0 minutes), passed |
 | clean-clone `.ci/run` under `taskset -c 0,1`, two cores, beside two layout runs on the other six | with the top-level models built without `--public-flat-rw`, before the decoder's `prs_gated_fifo` buffers | 4,536 s (75.6 minutes), passed |
 | CI's own clean-clone `.ci/run`, eight cores | before the decoder's registered room test and the -O1 unit builds | 1,745 s (29.1 minutes) |
 | clean-clone `.ci/run` under `taskset -c 0,1`, two cores of a shared machine | the same | 7,735 s (129 minutes) |
 
-Both runs of the current test command meet their aims, half an hour on
-eight cores and 90 minutes on two. The eight-core run gave 77 passed and 5
-known issues on the 96-lane build D suite, 28 of 35 planted test bugs
-killed and the other seven as the table expects, and coverage of 99.3 % of
-lines and 96.2 % of branches in build D and 97.9 % and 96.3 % in build R at
-96 lanes. The two-core run, on a tree whose decoder still had its own beat
-buffer, gave the same counts and coverage within 0.1 %.
+The run of the shipped tree took 30.9 minutes on eight cores shared with a
+layout run, just over the half-hour aim, and gave 81 passed and 5 known
+issues on the 96-lane build D suite, 28 of 35 planted test bugs killed and
+the other seven as the table expects, and coverage of 99.3 % of lines and
+96.2 % of branches in build D and 98.2 % and 96.9 % in build R at 96 lanes.
+The two-core time was measured only on an older tree (75.6 minutes). The
+shipped tree adds the random job queue on four models, six decoder proof
+stages and five weight fetch proofs, about 10 minutes of work on two cores
+by their run times here, so its two-core time is not known to meet the
+90-minute aim.
 The older runs are kept to show where the time went. Of the 129-minute run's
 15,470 core-seconds, about 4,700 were the top-level tests' simulation (3,284
 of them on the 96-lane build D model with coverage counters) and about 780
