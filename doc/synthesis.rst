@@ -526,8 +526,13 @@ synthesis when hold repair reached the flow's buffer limit after 9,587
 buffers, with 151.2 ps still missing at the data pins of the scale store's
 macros. Those pins are driven straight from the head register of the scale
 beat FIFO, a gated register group, and the macros' clock net was built as a
-separate tree with sinks clustered four to a buffer over up to 168 um. This
-is the first attempt at the unit.
+separate tree with sinks clustered four to a buffer over up to 168 um.
+With ``CTS_ARGS`` in ``syn/config.mk`` clustering them at most two within
+60 um, clock tree synthesis of the same placement repaired hold with 7,316
+buffers. That second run then lost its detailed router (five threads) to
+the machine's memory limit at about 21.4 GB, 60 % into the first routing
+pass, while a CI run shared the machine. The sequencer, weight fetch,
+decoder and table builder ran before the clustering was set.
 The sequencer's routed netlist has 30,261 instances against 23,300 cells in
 its synthesis run. It holds 7,901 buffers, 1,817 of them inserted for hold
 after clock tree synthesis.

@@ -268,7 +268,7 @@ neighbouring units launch and capture on the same tree.
 | `prs_tbl` | 5,637 | 863 um2 | +301.7 ps, +685.6 ps | +22.4 ps, +16.5 ps | 0 | 51 minutes | pass |
 | `prs_wf` | 20,535 (4 macros) | 14,875 um2 | +265.0 ps, +615.9 ps | +17.7 ps, +11.2 ps | 0 | 3.5 hours | pass |
 | `prs_dec` | 26,259 | 3,470 um2 | +13.7 ps, +543.8 ps | +28.5 ps, +15.7 ps | 0 | 2.1 hours | pass |
-| `prs_dq` | | | | | | | stopped in clock tree synthesis at the flow's hold buffer limit (worst hold -151.2 ps before repair ended), first attempt |
+| `prs_dq` | | | | | | | not finished: the first run stopped in clock tree synthesis at the flow's hold buffer limit (worst hold -151.2 ps), and the second, with macro clock pins clustered two within 60 um, passed clock tree synthesis and lost its detailed router to the memory limit |
 | `prs_act`, `prs_lut`, `prs_cor` | | | | | | | not laid out on the shipped RTL |
 
 Every figure is from `make pnr UNIT=<unit>` on the shipped RTL of its unit
@@ -328,7 +328,11 @@ the flow times are of that machine.
   sequencer's before the record gate, see
   Physical design), the decoder with only +13.7 ps of setup slack at WC. The
   first dequantize run stopped in clock tree synthesis at the flow's hold
-  buffer limit, 151.2 ps short at the scale store's macro data pins. The
+  buffer limit, 151.2 ps short at the scale store's macro data pins. With
+  macro clock pins clustered two within 60 um the second run repaired hold
+  with 7,316 buffers, but its detailed router (five threads) was killed at
+  about 21.4 GB, beside a CI run, so dequantize needs a run alone with fewer
+  router threads. The
   activation unit, array and correction unit have no layout of the shipped
   RTL. The macro inputs of the activation unit need about 50 ps of hold (the
   fakeram7 model's hold time), which took over 11,000 hold buffers with the
