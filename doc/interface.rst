@@ -495,10 +495,13 @@ weight scale aborts the job. Products and sums of zero follow IEEE 754 sign
 rules, and the integer zero converts to +0.
 
 - Per tensor and per row: y = BF16(RNE_24(RNE_24(A * ws) * as)).
-- Per row and group: the pair (s, e) starts at (+0, +0). For each group g of
-  the row in ascending K, v = RNE_24(P_g * ws_g), then s' = RNE_24(s + v),
-  e' = RNE_24(e + ((s + v) - s')), and (s, e) = (s', e'). Finally
-  y = BF16(RNE_24(RNE_24(s + e) * as)).
+- Per row and group: the sum acc starts at +0. For each group g of the row in
+  ascending K, acc = RNE_61(acc + P_g * ws_g), where the product is exact.
+  Finally y = BF16(RNE_24(RNE_24(acc) * as)).
+
+The 61-bit sum holds every partial sum that a float64 sum of the same terms
+in the same order holds exactly, so wherever that float64 sum is exact, acc
+is exact too.
 
 Build R weights
 ~~~~~~~~~~~~~~~
@@ -535,13 +538,10 @@ accumulator with 9 fraction bits cannot overflow.
 Dequantization (build R)
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A per-group partial P_g can need more than 24 significant bits, so the
-product is kept as an exact pair before it enters the compensated sum:
-v_hi = RNE_24(P_g * ws_g) and v_lo = P_g * ws_g - v_hi, which is exact in 24
-bits. Then s' = RNE_24(s + v_hi) and
-e' = RNE_24(RNE_24(e + ((s + v_hi) - s')) + v_lo). Per tensor and per row,
-y = BF16(RNE_24(RNE_24(A * ws) * as)) as in build D, with A the exact
-fixed-point row sum.
+A per-group product P_g * ws_g has at most 42 significant bits, because
+\|P_g\| is below 2^25 with 9 fraction bits, so it enters the sum exactly as in
+build D. Per tensor and per row, y = BF16(RNE_24(RNE_24(A * ws) * as)) as in
+build D, with A the exact fixed-point row sum.
 
 BF16(v) rounds to the BF16 format to nearest with ties to even: 8 significant
 bits for magnitudes from 2^-126, a fixed quantum of 2^-133 below that
@@ -612,7 +612,9 @@ content of the beat. Within a beat, codes rank by byte address. A five-trit
 byte is checked when it holds a trit of a group of the part, even if its
 other trits are padding. A residual entry with both an index of 384 or more
 and a NaN value reports code 0x25. A stream longer than its
-layout is found after the last tile, so the last row block is not written.
+layout is found after the last tile, so the last row block is not written. A
+stream shorter than its layout is found at its first missing beat, so a row
+block whose tiles the stream holds whole is written.
 
 Outcome of an error:
 
