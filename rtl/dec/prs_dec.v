@@ -102,6 +102,7 @@ module prs_dec #(
   // CONTROL STATE
   reg stopped;  // error reported, wait for flush
   reg draining;  // stream past its layout, drop beats until last
+  reg short_pend;  // stream ended before its layout, report at the next beat due
 
   // TILE COMMAND PREFETCH
   wire [8:0] tc_rows = prs_seq_tc_dec[PRS_TC_ROWS+:9];
@@ -170,7 +171,7 @@ module prs_dec #(
 
   // Beats are taken only while a tile is current, so the first beats of a job
   // wait at the fetch for its tile command.
-  wire wf_open = alive && (draining || (cur_valid && !stopped));
+  wire wf_open = alive && (draining || (cur_valid && !stopped && !short_pend));
   wire in_buf_ready = (in_count != IN_DEPTH[1:0]);
   wire in_push = prs_wf_valid && wf_open && in_buf_ready;
 
@@ -236,7 +237,7 @@ module prs_dec #(
     endcase
   end
 
-  wire can_go = cur_valid && !stopped && !draining && dest_ready;
+  wire can_go = cur_valid && !stopped && !draining && !short_pend && dest_ready;
   wire go = can_go && head_valid;
   wire commit;  // go without an error in the beat
 
@@ -403,9 +404,14 @@ module prs_dec #(
                                          (cur_pack == PRS_PACK_5T) ? bad_5t : {PRS_BEAT_BYTES{1'b0}};
   wire [PRS_BEAT_BYTES-1:0] bad = (part == PART_WEIGHT) ? weight_bad : meta_bad;
   wire resp_err = head_resp[1];
-  wire short_now = head_last && !layout_end;
   wire long_now = layout_end && !head_last;
-  wire error_now = first_sub && (resp_err || (|bad) || short_now || long_now);
+  wire error_now = first_sub && (resp_err || (|bad) || long_now);
+
+  // A stream that ends before its layout is short at its first missing beat,
+  // so its last beat is taken as usual and ends its tile if it is the tile's
+  // last. The error is reported once the tile of the missing beat is current.
+  wire stream_cut = beat_take && head_last && !layout_end && !error_now;
+  wire short_go = short_pend && cur_valid && !stopped && !draining;
 
   wire [LEN_W-1:0] job_len = job_info[cur_slot][PRS_JI_W_LEN+:LEN_W];
   wire [ADDR_W-1:0] short_loc = job_addr + {{(ADDR_W - LEN_W) {1'b0}}, job_len};
@@ -444,7 +450,10 @@ module prs_dec #(
   always @(*) begin
     error_code = PRS_ERR_NONE;
     error_loc  = {ADDR_W{1'b0}};
-    if (resp_err) begin
+    if (short_pend) begin
+      error_code = PRS_ERR_W_SHORT;
+      error_loc  = short_loc;
+    end else if (resp_err) begin
       error_code = PRS_ERR_W_READ;
       error_loc  = beat_addr;
     end else if (|bad) begin
@@ -454,9 +463,6 @@ module prs_dec #(
         PART_SCALE: error_code = PRS_ERR_W_SCALE;
         default: error_code = meta_nan[bad_index] ? PRS_ERR_W_RES_NAN : PRS_ERR_W_RES_INDEX;
       endcase
-    end else if (short_now) begin
-      error_code = PRS_ERR_W_SHORT;
-      error_loc  = short_loc;
     end else if (long_now) begin
       error_code = PRS_ERR_W_LONG;
       error_loc  = long_loc;
@@ -464,7 +470,8 @@ module prs_dec #(
   end
 
   assign commit = go && !error_now;
-  wire report = go && (error_now || (tile_end && last_sub));
+  wire report_error = (go && error_now) || short_go;
+  wire report = report_error || (go && tile_end && last_sub);
 
   // STATUS
   always @(posedge clk or negedge rst_n) begin
@@ -475,19 +482,24 @@ module prs_dec #(
       prs_dec_st_loc   <= {ADDR_W{1'b0}};
       stopped          <= 1'b0;
       draining         <= 1'b0;
+      short_pend       <= 1'b0;
     end else if (prs_seq_flush) begin
       prs_dec_st_valid <= 1'b0;
       stopped          <= 1'b0;
       draining         <= 1'b0;
+      short_pend       <= 1'b0;
     end else begin
       prs_dec_st_valid <= report;
       if (report) begin
         prs_dec_st_slot <= cur_slot;
-        prs_dec_st_code <= error_now ? error_code : PRS_ERR_NONE;
-        prs_dec_st_loc  <= error_now ? error_loc : {ADDR_W{1'b0}};
+        prs_dec_st_code <= report_error ? error_code : PRS_ERR_NONE;
+        prs_dec_st_loc  <= report_error ? error_loc : {ADDR_W{1'b0}};
       end
-      if (go && error_now) begin
+      if (report_error) begin
         stopped <= 1'b1;
+      end
+      if (stream_cut) begin
+        short_pend <= 1'b1;
       end
       // Beats past a long layout are read up to the job's last. With sub-beats
       // the beat found long is still on the input and is read the same way.

@@ -348,7 +348,8 @@ class Job:
     def make_short(self, missing):
         self.w_len = self.layout_len - BEAT * missing
         self.last_index = len(self.beats) - 1 - missing
-        self.set_error(self.last_index, ERR_SHORT, (self.w_addr + self.w_len) % (1 << 40))
+        # the first missing beat is the one in error, so every beat read is taken
+        self.set_error(self.last_index + 1, ERR_SHORT, (self.w_addr + self.w_len) % (1 << 40))
 
     def make_long(self, extra):
         self.extra = extra

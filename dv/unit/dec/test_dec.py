@@ -455,8 +455,8 @@ async def recover(h, rng, label):
 async def error_codes(dut):
     """Each error the decoder reports, with its location, then a clean job after the flush."""
     h, rng = await start(dut, ready_rate=0.8)
-    cases = ["read", "code2", "code5", "scale", "short", "long", "read_and_code", "two_codes",
-             "read_on_weight"]
+    cases = ["read", "code2", "code5", "scale", "short", "short_tile_end", "long", "read_and_code",
+             "two_codes", "read_on_weight"]
     if BUILD_R:
         cases += ["res_index", "res_nan"]
     for case in cases:
@@ -464,7 +464,9 @@ async def error_codes(dut):
             pack = {"code2": dm.PACK_2BIT, "code5": dm.PACK_5T, "two_codes": dm.PACK_2BIT,
                     "read_and_code": dm.PACK_5T}.get(case, rng.randrange(3))
             residuals = case.startswith("res")
-            job = dm.Job(rng, rng.choice([3, 20, 300]), rng.choice([128, 400, 1000]), pack,
+            # a stream cut after a tile's last beat needs a job of several tiles
+            k = 1000 if case == "short_tile_end" else rng.choice([128, 400, 1000])
+            job = dm.Job(rng, rng.choice([3, 20, 300]), k, pack,
                          dm.SCALE_GROUP, BUILD_R and rng.random() < 0.5, residuals, BUILD_R,
                          trial & 1)
             n = len(job.beats)
@@ -476,6 +478,9 @@ async def error_codes(dut):
                 job.inject_scale(rng.choice(job.beats_of("scale")))
             elif case == "short":
                 job.make_short(rng.randrange(1, n))
+            elif case == "short_tile_end":
+                end = rng.choice(job.tile_last_beat[:-1])
+                job.make_short(n - 1 - end)
             elif case == "long":
                 job.make_long(rng.randrange(1, 5))
             elif case == "read_and_code":
