@@ -85,36 +85,24 @@ def test_offset_fixed_point():
     assert nm.fixed_value(nm.offset_fixed(127)) == Fraction(127, 64)
 
 
-# DEQUANTIZATION PAIR
+# PER-GROUP SUM
 
-def test_pair_keeps_the_low_part_of_a_partial():
+def test_group_sum_keeps_the_fraction_of_a_partial():
     """Residuals +448 at 0, +2^-9 at 1 and -448 at 128 of K = 256, unit scales, all q = 127."""
     one = nm.bf16_value(0x3F80)
     act = nm.rne(Fraction(1) * nm.INV_127)
     partials = [448 * 127 + Fraction(127, 512), -448 * 127]
-    y = nm.dequant_groups_pair(partials, [one, one], act)
+    y = nm.dequant_groups(partials, [one, one], act)
     assert y == nm.to_bf16(nm.num(nm.rne(Fraction(127, 512) * act)))
-    # the build D sum rounds P_0 to 24 bits first and lands two ulps away
-    assert nm.dequant_groups(partials, [one, one], act) != y
 
 
-def test_pair_matches_build_d_on_integer_partials():
-    rng = np.random.default_rng(3)
-    for _ in range(300):
-        groups = int(rng.integers(1, 20))
-        partials = [int(p) for p in rng.integers(-(1 << 14), 1 << 14, size=groups)]
-        scales = [nm.bf16_value(int(b)) for b in bd.random_bf16(rng, groups, -30, 30)]
-        act = nm.rne(Fraction(int(rng.integers(1, 1 << 20)), 1 << 20))
-        assert nm.dequant_groups_pair(partials, scales, act) == nm.dequant_groups(partials, scales, act)
-
-
-def test_pair_sum_is_exact_for_cancelling_partials():
+def test_group_sum_is_exact_for_cancelling_partials():
     rng = np.random.default_rng(4)
+    one = nm.bf16_value(0x3F80)
     for _ in range(200):
         big = Fraction(int(rng.integers(1 << 30, 1 << 33)), 512)
         small = Fraction(int(rng.integers(-511, 512)), 512)
-        one = nm.bf16_value(0x3F80)
-        y = nm.dequant_groups_pair([big, small, -big], [one, one, one], Fraction(1))
+        y = nm.dequant_groups([big, small, -big], [one, one, one], Fraction(1))
         assert y == nm.to_bf16(nm.num(nm.rne(small)) if small else nm.POS_ZERO)
 
 
@@ -235,6 +223,28 @@ def test_cancellation_case_at_job_level():
     want = nm.to_bf16(nm.num(nm.rne(Fraction(127, 512) * act)))
     assert int(outputs(outcomes[0])[0, 0]) == want
     check_reference(outcomes[0], image)
+
+
+def test_cancelling_scales_case_at_job_level():
+    """K = 640 with P = 1, 1, 1, -1, -1 and scales 2^40, 2^15, 2^-10, 2^40, 2^15
+    at as = 1 gives 2^-10 in both builds."""
+    rng = np.random.default_rng(10)
+    factory = bd.JobFactory(rng)
+    k = 640
+    trits = np.zeros((1, k), dtype=np.int8)
+    trits[0, [1, 129, 257, 385, 513]] = [1, 1, 1, -1, -1]
+    scales = np.array([[0x5380, 0x4700, 0x3A80, 0x5380, 0x4700]], dtype=np.uint16)
+    weights = st.WeightSet(1, k, pk.PACK_2BIT, st.SCALE_GROUP_MODE, trits, scales)
+    token = np.zeros(k, dtype=np.uint16)
+    token[0] = 0x42FE  # 127, so inv = 1 and as = 1
+    token[[1, 129, 257, 385, 513]] = 0x3F80
+    image = factory.make(1, k, pk.PACK_2BIT, st.SCALE_GROUP_MODE, weights=weights, tokens=[token])
+    for config in (BUILD_D, BUILD_R):
+        _, _, outcomes = run_images([image], factory, config)
+        assert outcomes[0].code == 0
+        assert outcomes[0].quant[0].scale == 1
+        assert int(outputs(outcomes[0])[0, 0]) == 0x3A80
+        check_reference(outcomes[0], image)
 
 
 def test_tail_index_adds_zero_and_duplicates_add():

@@ -341,10 +341,9 @@ def _block_outputs(d, tiles, contents, quant, tensor_scale, build_r=False, affin
             for r in range(rows):
                 for c in range(tile.scale_groups):
                     scales[r][first + c] = _weight_scale(content.scales[r * tile.scale_groups + c])
-        dequant = nm.dequant_groups_pair if build_r else nm.dequant_groups
         for t in range(d.batch):
             for r in range(rows):
-                out[t, r] = dequant([int(p) * unit for p in partials[t, r]], scales[r], quant[t].scale)
+                out[t, r] = nm.dequant_groups([int(p) * unit for p in partials[t, r]], scales[r], quant[t].scale)
         return out, weights, scales
 
     totals = q @ weights.T

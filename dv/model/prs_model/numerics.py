@@ -7,6 +7,7 @@ BF16_SIGN = 0x8000
 BF16_INF = 0x7F80
 
 FP32_BITS = 24
+SUM_BITS = 61
 QMAX = 127
 
 
@@ -37,10 +38,6 @@ def add(a, b):
         return Num(total, total < 0)
     # an exact zero sum is +0 unless both terms are -0
     return Num(total, a.neg and b.neg)
-
-
-def sub(a, b):
-    return add(a, Num(-b.value, not b.neg))
 
 
 # ROUNDING
@@ -159,7 +156,7 @@ def quantize_token(values):
     return TokenQuant(q, rne(absmax * INV_127), absmax, inv)
 
 
-# DEQUANTIZATION, BUILD D
+# DEQUANTIZATION
 
 def dequant_single(total, weight_scale, act_scale):
     """Per tensor and per row: BF16(RNE24(RNE24(A * ws) * as))."""
@@ -168,17 +165,17 @@ def dequant_single(total, weight_scale, act_scale):
     return to_bf16(rne_num(mul(scaled, Num(act_scale, False))))
 
 
-def dequant_groups(partials, weight_scales, act_scale):
-    """Per row and group: compensated sum in ascending K, then scale."""
-    s = POS_ZERO
-    e = POS_ZERO
+def group_sum(partials, weight_scales):
+    """Per row and group: acc = RNE_61(acc + P_g * ws_g) in ascending K, from +0."""
+    acc = POS_ZERO
     for partial, ws in zip(partials, weight_scales):
-        v = rne_num(mul(num(partial, False), ws))
-        exact = add(s, v)
-        s_next = rne_num(exact)
-        e = rne_num(add(e, sub(exact, s_next)))
-        s = s_next
-    total = rne_num(add(s, e))
+        acc = rne_num(add(acc, mul(num(partial, False), ws)), SUM_BITS)
+    return acc
+
+
+def dequant_groups(partials, weight_scales, act_scale):
+    """Per row and group in both builds. partials are exact values of P_g."""
+    total = rne_num(group_sum(partials, weight_scales))
     return to_bf16(rne_num(mul(total, Num(act_scale, False))))
 
 
@@ -221,24 +218,3 @@ def offset_fixed(raw):
 def fixed_value(units):
     return Fraction(units, 1 << FIXED_FRAC)
 
-
-# DEQUANTIZATION, BUILD R
-
-def dequant_groups_pair(partials, weight_scales, act_scale):
-    """Per row and group in build R, with the exact (v_hi, v_lo) product pair.
-
-    partials are exact values (Fraction or int) of P_g.
-    """
-    s = POS_ZERO
-    e = POS_ZERO
-    for partial, ws in zip(partials, weight_scales):
-        product = mul(num(partial, False), ws)
-        v_hi = rne_num(product)
-        v_lo = sub(product, v_hi)
-        assert rne(v_lo.value) == v_lo.value, "v_lo is not exact in 24 bits"
-        exact = add(s, v_hi)
-        s_next = rne_num(exact)
-        e = rne_num(add(rne_num(add(e, sub(exact, s_next))), v_lo))
-        s = s_next
-    total = rne_num(add(s, e))
-    return to_bf16(rne_num(mul(total, Num(act_scale, False))))

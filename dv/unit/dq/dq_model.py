@@ -40,22 +40,22 @@ def rne(value, bits=24):
     return sign * whole * quantum
 
 
-def mul(a, b):
-    """RNE_24 of an exact product, with the IEEE sign of a zero."""
+def mul(a, b, bits=24):
+    """RNE_bits of an exact product (exact for bits None), with the IEEE sign of a zero."""
     product = a.value * b.value
     if product == 0:
         return Num(0, a.negative != b.negative)
-    return Num(rne(product))
+    return Num(product if bits is None else rne(product, bits))
 
 
-def add(a, b):
-    """RNE_24 of an exact sum, with the IEEE sign of a zero."""
+def add(a, b, bits=24):
+    """RNE_bits of an exact sum, with the IEEE sign of a zero."""
     total = a.value + b.value
     if total == 0:
         if a.value == 0 and b.value == 0:
             return Num(0, a.negative and b.negative)
         return POS_ZERO
-    return Num(rne(total))
+    return Num(rne(total, bits))
 
 
 def bf16_decode(bits):
@@ -121,33 +121,28 @@ def y_row(total, ws_bits, absmax_bits):
     return bits
 
 
-def split_product(partial, ws):
-    """Exact pair of a product: v_hi = RNE_24(P * ws) and v_lo = P * ws - v_hi."""
-    v_hi = mul(partial, ws)
-    # An exact zero remainder is +0, as x - x is.
-    v_lo = Num(partial.value * ws.value - v_hi.value)
-    return v_hi, v_lo
+SUM_BITS = 61
+FIXED_FRAC = 9
+
+
+def group_sum(partials, ws_bits_list):
+    """acc = RNE_61(acc + P_g * ws_g) in ascending K from +0, each product exact."""
+    acc = POS_ZERO
+    for partial, ws_bits in zip(partials, ws_bits_list):
+        acc = add(acc, mul(Num(partial), bf16_decode(ws_bits), bits=None), bits=SUM_BITS)
+    return acc
 
 
 def y_group(partials, ws_bits_list, absmax_bits, build_r=False):
-    """Per row and group: compensated (s, e) sum in ascending K.
+    """Per row and group: BF16(RNE_24(RNE_24(acc) * as)), the same rule in both builds.
 
-    Build R also adds the low part of each product to e after the rounding
-    error of s.
+    partials are the exact P_g, integers in build D and multiples of 2^-9 in build R.
     """
-    s = POS_ZERO
-    e = POS_ZERO
-    for partial, ws_bits in zip(partials, ws_bits_list):
-        v, v_lo = split_product(Num(partial), bf16_decode(ws_bits))
-        s_next = add(s, v)
-        exact = s.value + v.value
-        error = Num(exact - s_next.value)
-        e = add(e, error)
-        if build_r:
-            e = add(e, v_lo)
-        s = s_next
-    total = add(s, e)
-    y24 = mul(total, act_scale(absmax_bits))
+    unit = 1 << FIXED_FRAC if build_r else 1
+    for partial in partials:
+        assert (Fraction(partial) * unit).denominator == 1, f"P_g {partial} is off the build's grid"
+    acc = group_sum(partials, ws_bits_list)
+    y24 = mul(Num(rne(acc.value), acc.negative), act_scale(absmax_bits))
     bits = bf16_encode(y24)
     bf16_cross_check(y24, bits)
     return bits
