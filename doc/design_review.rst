@@ -83,7 +83,7 @@ repository, or says that none does yet.
      - Every tile goes through the tile buffer with the first pass following
        the writer. The target stands and the measured figure is reported
        with the engine-caused idle count.
-     - ``test_port_engine_idle`` (no engine-caused idle after the first beat, in order and with IDs reordered) and ``test_target_port_busy`` (88.7 %, listed as a known issue)
+     - ``test_port_engine_idle`` (no engine-caused idle after the first beat, in order and with IDs reordered) and ``test_target_port_busy`` (88.7 % on the shipped RTL, listed as a known issue)
    * - DR-10
      - The LANES = 24 layout was near 48,000 cells plus an enable mux on
        every table flop.

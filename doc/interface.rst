@@ -101,7 +101,8 @@ Registers
 Every register is 32 bits at a 4-byte aligned offset, and address bits 1:0 are
 not decoded. Reads and writes of an unmapped offset answer SLVERR, and a write
 to a read-only register answers SLVERR and changes nothing. Write strobes are
-honoured per byte on read-write registers. Reset values are zero unless given.
+honoured per byte on read-write registers. Bits outside the listed fields read
+0 and ignore writes. Reset values are zero unless given.
 
 .. list-table::
    :header-rows: 1
@@ -150,7 +151,7 @@ honoured per byte on read-write registers. Reset values are zero unless given.
    * - 0x030
      - RING_TAIL
      - RO
-     - [15:0] index of the next descriptor the engine will read
+     - [15:0] index of the next descriptor the engine will fetch
    * - 0x034
      - RING_DONE
      - RO
@@ -198,13 +199,17 @@ descriptor from RING_TAIL up to RING_HEAD. It reads one descriptor at a time
 and only into a free job slot, and it has two, so at most two jobs are held:
 the oldest one not yet completed and the one after it. No descriptor is
 fetched while a held job has an error. Jobs complete and their records are
-written strictly in ring order. Clearing ENABLE stops the fetch of new
-descriptors. Jobs already fetched run to completion.
+written strictly in ring order. RING_TAIL advances past a slot when the engine
+decides to read its descriptor, which can be before the read reaches
+``m_axi_d``, behind activation reads. Clearing ENABLE stops the fetch of
+descriptors that RING_TAIL has not passed. A descriptor that it has passed is
+still read and run.
 
 Writes to RING_BASE_LO, RING_BASE_HI and RING_SIZE are accepted only while
 BUSY is 0. Such a write also sets RING_HEAD, RING_TAIL and RING_DONE to 0.
 A write while BUSY is 1 answers SLVERR and changes nothing. A write to
-RING_HEAD of a value at or past RING_SIZE answers SLVERR and changes nothing.
+RING_HEAD whose bits 15:0 are at or past RING_SIZE answers SLVERR and changes
+nothing.
 
 Descriptor
 ----------
@@ -332,8 +337,9 @@ descriptor slot, in one beat with every strobe set.
 
 The record of a successful job is written after every output write of the job
 has received its response. When the record's own write response returns,
-RING_DONE advances past the slot and IRQ_STATUS.DONE is set if the job's IRQ
-flag was set.
+RING_DONE advances past the slot, and IRQ_STATUS.DONE is set if the job
+succeeded and its IRQ flag was set. An error record sets IRQ_STATUS.ERROR
+alone.
 
 Activations
 -----------
@@ -353,11 +359,12 @@ bytes of a beat that hold no output of the job are never changed.
 Weight stream
 -------------
 
-The stream of a job is W_LEN bytes from W_ADDR. It is a sequence of tiles,
-and each tile is a metadata part followed by a weight part. Each part, and
-each sub-part of the metadata part, starts on a beat boundary and takes a
-whole number of beats, possibly zero. Bytes are little-endian within a beat,
-and bit i of a beat is bit i mod 8 of byte floor(i / 8).
+The stream of a job is W_LEN bytes from W_ADDR, and weight reads stay within
+them, also when the stream is shorter or longer than its layout. It is a
+sequence of tiles, and each tile is a metadata part followed by a weight part.
+Each part, and each sub-part of the metadata part, starts on a beat boundary
+and takes a whole number of beats, possibly zero. Bytes are little-endian
+within a beat, and bit i of a beat is bit i mod 8 of byte floor(i / 8).
 
 Tiles
 ~~~~~
@@ -552,9 +559,12 @@ Errors
 ------
 
 The job's logical order is the descriptor, then the activations token by
-token in address order, then the weight stream in stream order, with each row
-block's output writes placed after the last beat of its last tile. The
-engine reports the first error in that order.
+token, then the weight stream in stream order, with each row block's output
+writes placed after the last beat of its last tile. Each token's absmax
+reads, in address order, rank before its quantize reads, in address order, so
+a NaN that the absmax read finds in beat 5 ranks before an error response on
+the quantize read of beat 0 of the same token. The engine reports the first
+error in that order.
 
 .. list-table::
    :header-rows: 1
@@ -603,9 +613,9 @@ engine reports the first error in that order.
      - record address
 
 An AXI error response is SLVERR or DECERR. No access of the engine is
-exclusive, so EXOKAY from a peer breaks the protocol and its outcome is not
-specified. The activation reader and the record writer take it as an error
-response, and the other readers as OKAY.
+exclusive, so EXOKAY from a peer breaks the protocol. The activation reader
+and the record writer take it as an error response, and the descriptor
+reader, the weight reader and the output writer as OKAY.
 
 Within one weight or activation beat an error response ranks before any
 content of the beat. Within a beat, codes rank by byte address. A five-trit
@@ -623,11 +633,13 @@ Outcome of an error:
 - An error in a job found while an earlier job runs waits until the earlier
   job completes normally.
 - The engine stops the failing job and every later job, lets every AXI
-  transaction it has issued finish (read data is discarded), and frees every
-  resource those jobs held.
+  transaction it has issued finish, and frees every resource those jobs held.
+  Reads of the failing and later jobs can still be issued until the stop, and
+  their data is discarded.
 - It then writes the error record over the failing job's slot (except for
-  code 0x31), sets ERR_CODE, ERR_LOC and ERR_JOB, advances RING_DONE and
-  RING_TAIL past the failing slot, sets STATUS.HALTED and IRQ_STATUS.ERROR.
+  code 0x31), sets ERR_CODE, ERR_LOC and ERR_JOB, sets RING_DONE and
+  RING_TAIL to the slot after the failing one, and sets STATUS.HALTED and
+  IRQ_STATUS.ERROR.
 - The record of a descriptor read error (code 0x01) carries TAG 0, because
   the descriptor was never read. If the error record's own write answers an
   error, the registers report code 0x31 at the record address instead.

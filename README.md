@@ -203,21 +203,28 @@ each the compiles of the 96-lane models, before the models lost
 
 ## Measured results
 
-The simulation figures below are measured by the testbench from port and
-internal signals (doorbell write to interrupt), not by counters in the design.
-They were recorded on earlier trees, which the table does not name. The
-synthesis, gate-level and layout figures come from the make target named in
-the last column, and the text below names their trees. The target
-figures are the requirement's.
+The targets are the requirement's. The simulation figures are measured by the
+testbench from port and internal signals, not by counters in the design, on
+the shipped RTL in build D at 96 lanes. Only the weight reads sit behind the
+180-cycle memory, where each burst waits 180 cycles after its AR. The
+testbench RAM on `m_axi_d` answers descriptor and activation reads 2 cycles
+after their AR, in AR order and at most one beat per cycle, and sends each
+write response 2 cycles after the last W beat ("data port at 2" below). Job
+cycles run from the cycle in which the testbench starts the doorbell write
+(RING_HEAD) to the rise of `irq`. Withheld RVALID cycles are drawn cycle by
+cycle from the test's own seed, which `SEED` does not change, so each figure
+is that of one fixed draw. The synthesis, gate-level and layout figures come
+from the make target named in the last column, and the text below names their
+trees.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Weight port busy, five-trit, K = N = 2,048, read latency 180, RVALID withheld on 10 % of cycles | at least 90 % of job cycles | 88.7 % | `make test` (`test_target_port_busy`) |
-| The same with the stalls applied per ID and beats of different IDs interleaved | at least 90 % | 97.4 % | `make test` (`test_target_port_busy`) |
-| Port cycles left idle by the engine after the first beat | 0 | 0 in order, 0 with IDs reordered | `make test` (`test_port_engine_idle`) |
-| Array use, three-of-four, K = N = 2,048, read latency 180 | at least 86 of 96 lookups per cycle | 92.1 | `make test` (`test_target_array_use`) |
-| Batch 8 against batch 1, three-of-four, same shape | at most 1.15 times the cycles per token, same weight beats | 0.966 | `make test` (`test_target_batch8`) |
-| Idle array cycles at a packing change, every ordered pair | at most 64 | 20 | `make test` (`test_target_packing_change`) |
+| Weight port busy, five-trit, per-row scales, K = N = 2,048, batch 1, weight reads at 180 cycles, data port at 2, RVALID of the whole port withheld on each cycle with probability 0.1, bursts returned in order | at least 90 % of job cycles | 88.7 % | `make test` (`test_target_port_busy`) |
+| The same job with each ID withheld on its own with probability 0.1 on each cycle and every beat taken from a ready ID that is not withheld, picked at random, so beats of different IDs interleave | at least 90 % | 97.4 % | `make test` (`test_target_port_busy`) |
+| Port cycles left idle by the engine after the first beat, the same job, weight reads at 180 cycles, data port at 2, RVALID of the whole port withheld with probability 0.1, once in order and once with a ready ID picked at random and the bursts of ID i waiting 8i cycles more | 0 | 0 in order, 0 with IDs reordered | `make test` (`test_port_engine_idle`) |
+| Array use, three-of-four, per-row scales, K = N = 2,048, batch 1, weight reads at 180 cycles, data port at 2, no withheld cycles | at least 86 of 96 lookups per cycle | 92.1 | `make test` (`test_target_array_use`) |
+| Batch 8 against batch 1, three-of-four, per-row scales, K = N = 2,048, one job of each, weight reads at 180 cycles, data port at 2, no withheld cycles | at most 1.15 times the cycles per token, same weight beats | 0.966, 10,992 weight beats in each | `make test` (`test_target_batch8`) |
+| Idle array cycles at a packing change, counted as array cycles without a lane row between the last lane row of one job and the first of the next, with the jobs queued back to back. Seven jobs (two-bit, five-trit, three-of-four, two-bit, three-of-four, five-trit, two-bit) give every ordered pair, per-row scales, K = N = 2,048, batch 1, weight reads at 180 cycles, data port at 2, no withheld cycles | at most 64 | 20 (three-of-four to two-bit and to five-trit) | `make test` (`test_target_packing_change`) |
 | Full-size synthesis, LANES = 96, build D, ASAP7 WC, 575 MHz, RTL before the record gate | no negative setup slack | +48.5 ps, 443,420 instances, 29 SRAM macros | `make synth` |
 | Synthesis of the layout configuration, LANES = 24, build D, RTL before the record gate | no negative setup slack | +249.2 ps, 205,288 instances, 29 SRAM macros | `make synth LANES=24` |
 | Full-size synthesis, LANES = 96, build R, ASAP7 WC, 575 MHz, RTL before the record gate | no negative setup slack | +251.1 ps, 525,380 instances, 34 SRAM macros | `make synth BUILD_R=1` |
@@ -226,19 +233,21 @@ figures are the requirement's.
 | Gate-level jobs and resets, 24-lane netlist | pass | all four tests pass (95 s, 234 s, 163 s and 35 s on the 205,288-instance netlist of the RTL before the record gate) | `make gate` |
 | Layout, every unit at LANES = 24 | every net routed, no DRC, no negative setup or hold slack at WC and BC | not met, see Physical design | `make pnr` |
 
-The weight port figure cannot reach 90 % under these stalls. The first beat
-comes at cycle 196 (180 of them read latency), the job ends 105 cycles after
-the last beat, and one cycle in ten is withheld in between, so every engine
-stays below 90 %. The engine itself idles the port on no cycle after the
-first beat. The requirement's target stands and the shortfall is listed
-below.
+No engine can reach the weight port target under these stalls, as Known
+issues explains. The requirement's target stands and the shortfall is listed.
 
-Two further figures are reported by the tests and have no target: a job
-whose activations do not fit the scratchpad beside the previous job's waits
-15,689 cycles for space (`test_scratchpad_wait`), and a per-group job at
-K = 32,768 leaves the array idle on 8.1 % of its cycles at 96 lanes
-(`test_group_k_32768_array_idle`, 14.9 % before dequantize returned credits
-on room).
+Two further figures are reported by the tests, under the conditions above,
+and have no target:
+
+- A batch-4 job at K = 4,096 whose activations do not fit the scratchpad
+  beside those of the batch-8 job at K = 8,192 before it (both N = 64) waits
+  15,689 cycles between the AR of its last absmax read and that of its first
+  quantize read (`test_scratchpad_wait`). The weight port there withholds
+  RVALID of the whole port with probability 0.1, picks a ready ID at random,
+  and holds the bursts of ID i 8i cycles more.
+- A per-group three-of-four job at K = 32,768, N = 256 and batch 1, without
+  withheld cycles, leaves the array idle on 8.1 % of the cycles from its
+  first lane row to its last (`test_group_k_32768_array_idle`).
 
 All four syntheses and the gate-level netlist are of the RTL before the
 record gate, the one comparator in `prs_seq_done` that holds a job's row
@@ -293,10 +302,11 @@ the flow times are of that machine.
 
 - The weight port busy target (90 %) is missed with RVALID withheld on 10 % of
   cycles (88.7 %, `test_target_port_busy`, listed in `dv/tb/known_issues.txt`).
-  The first beat comes at cycle 196 (180 of them read latency), the job ends
-  105 cycles after the last beat, and one cycle in ten is withheld in
-  between, so every engine stays below 90 %. The engine leaves the port idle
-  on no cycle after the first beat.
+  With exactly one cycle in ten withheld, the job's 13,208 beats take about
+  14,676 cycles, and no beat can come in the 180 cycles of read latency after
+  the first AR, so no engine passes 88.9 %. The test's draw withholds RVALID
+  on 1,441 of its 14,884 job cycles (9.7 %). The engine leaves the port idle
+  on no cycle after the first beat (`test_port_engine_idle`).
 - `test_group_k_32768_array_idle` fails at both widths (listed). It asks a
   per-group job at K = 32,768 (three-of-four, N = 256, batch 1) to keep the
   array use and weight port busy of the per-tensor job of the same shape
