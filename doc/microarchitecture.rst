@@ -335,9 +335,9 @@ accumulators are formed in 35 bits and extended to 40 bits at
 ``prs_lut_sp_value``. The accumulator word of eight 35-bit rows (280 bits)
 is padded to 512 bits to fit two 256-bit macros.
 
-In build R the dequantize unit keeps the low part of each per-group product,
-so a step of the compensated sum takes a third add and 15 cycles instead of
-10.
+Dequantize takes the 40-bit build R spans through the same accumulation
+step as build D. The exact product of a span and a BF16 scale has at most 48
+significant bits, so it enters the group sum exactly in both builds.
 
 Weight decoder
 ~~~~~~~~~~~~~~
@@ -739,9 +739,11 @@ The unit queues the span bundles and turns them into
 operations for a floating-point datapath. The datapath has a lane for each
 span it takes in a cycle, three with 96 lanes and one with 24 lanes, where the
 array sends a quarter of the bundles. Weight scales come from a store of four
-tiles, one for each entry of the tile command ring, each product of a span and its scale is rounded to 24 bits, and the
-results are gathered into 16-row words of an output buffer of two row blocks,
-from which a committed row block is written.
+tiles, one for each entry of the tile command ring. Per row and per tensor
+the product of a span and its scale is rounded to 24 bits, and per row and
+group the exact product is added to the row's group sum. The results are
+gathered into 16-row words of an output buffer of two row blocks, from which
+a committed row block is written.
 
 The word being gathered is not cleared when a pass starts, and a result whose
 lanes cross into the next word is written whole only while a word is being
@@ -771,8 +773,8 @@ Per row and group, the groups of a row are summed in ascending K. With 96
 lanes the three spans of a bundle pass three accumulation steps in a chain.
 With 24 lanes there is one step. The first span of a row is loaded from the
 issue register, and each later span returns to the load exactly one step
-latency later (10 cycles, 15 in build R), in the cycle the step puts out the
-(s, e) that it adds to. A returning span takes the load slot ahead of a new
+latency later (8 cycles in both builds), in the cycle the step puts out the
+sum that it adds to. A returning span takes the load slot ahead of a new
 operation. All rows of a pass carry the same spans, so they finish in the
 order they started, and every word of the pair store is still written whole.
 
@@ -782,7 +784,7 @@ spans. The single step then takes one span in every cycle.
 
 The step latency is set once, from the adder latency in ``prs_dq_defs.vh``,
 and ``prs_dq_fp`` passes it to the issue stage and to the chain. The checker
-asserts that step 0 puts out a span added to (+0, +0) exactly one step
+asserts that step 0 puts out a product added to +0 exactly one step
 latency later (``a_step_latency``), and with one span per cycle that a
 returning span finds the previous span of its row at the chain output
 (``a_return_meets_step``).
@@ -790,7 +792,7 @@ returning span finds the previous span of its row at the chain output
 A packed per-group tile is always the last slice of its row block, and each
 of its rows has one group in it. With 96 lanes its bundle is one operation
 whose three rows go through the chain side by side. Step j adds span j to the
-(s, e) of row r + j, which is read from the pair store with the rest of the
+sum of row r + j, which is read from the pair store with the rest of the
 operation and delayed to meet the step, and the step's result is delayed to
 the end of the chain. The three lanes then round their results as row results
 are rounded, so the operation leaves in one cycle like a chained one. The
@@ -798,7 +800,7 @@ rows of a bundle can reach into the next pair word. Such an operation reads
 the upper word as it issues and takes its lower rows from the word the pair
 store holds. The array sends a packed pass from row 0 in steps of three, so
 the operation before a straddling one lies in the same lower word and has
-either read it or found it held. A packed tile writes no pairs, and the
+either read it or found it held. A packed tile writes no sums, and the
 hazard check held that earlier operation until every older write to the word
 was done, so the word is still held when the straddling operation issues.
 The checker asserts this (``a_straddle_held``).
@@ -810,14 +812,14 @@ The checker asserts this (``a_straddle_held``).
   register, which is before the last spans of the pass have read their
   scales. The scale writer therefore keeps off that tile's slot of the store
   while spans are out.
-- An empty position of a bundle adds +0, which leaves (s, e) unchanged
-  because neither is ever -0.
+- An empty position of a bundle adds +0, which leaves the sum unchanged
+  because the sum is never -0.
 
 Per-row and per-tensor results take a short path (product, activation scale,
-BF16), and group results a long one (steps, s + e, activation scale, BF16). A
-row operation waits until the last group operation loaded is far enough ahead
-that its result leaves first, so results come out in load order and never two
-in a cycle. This wait only occurs where a job of another scale mode follows.
+BF16), and group results a long one (steps, RNE_24 of the sum, activation
+scale, BF16). A row operation waits until the last group operation loaded is
+far enough ahead that its result leaves first, so results come out in load
+order and never two in a cycle. This wait only occurs where a job of another scale mode follows.
 The wait also keeps the two paths from meeting in the lanes, which round the
 scaled value to BF16 in one unit for both. Lane 0 makes the activation scale
 from absmax for every lane.
@@ -876,6 +878,60 @@ of through enable muxes. A free ring entry and a free scale beat entry load on
 every cycle in which they are ready, so these gates are enabled from flops
 alone and not from the sender's valid. Every one of them is a
 ``prs_gated_reg``, so the proofs see an enable.
+
+Group sums
+^^^^^^^^^^
+
+A group sum is a float with the sign and the 12-bit two's complement exponent
+of the internal float and a 61-bit significand that keeps its leading one, 74
+bits in all. Its value is the significand times 2^(exponent - 60), and zero
+is an all-zero word. The pair store holds eight of them in each word (592 of
+the macro's 768 bits), and ``prs_dq_imul`` puts out the product both rounded
+to 24 bits and exact, with a significand of 40 bits in build D and 48 in
+build R, at the same latency. Within the interface ranges a nonzero group sum
+is at least 2^-142 and below 2^162, far inside the exponent range.
+
+The step is ``prs_dq_wadd``, which adds an exact product to a group sum and
+rounds to 61 bits, nearest even. The smaller operand is aligned into a
+window of the 61 bits and three more (guard, round and a sticky bit that
+collects everything shifted past it), and the sum is formed in 65 bits. When
+the exponents differ by two or more, a subtraction loses at most one leading
+place, so the round bit stays above the sticky bit. Otherwise no bit is
+shifted out and the sum is exact before the final rounding.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - both exponent differences, significand compare in two halves
+   * - 2
+     - larger operand first, shift distance (64 and more taken as 64)
+   * - 3
+     - alignment shift and sticky bit, complement for a subtraction
+   * - 4
+     - low 33 bits of the sum
+   * - 5
+     - high 32 bits with the registered carry
+   * - 6
+     - leading zero count
+   * - 7
+     - normalize shift and exponent
+   * - 8
+     - rounding increment and carry into the exponent
+
+The 65-bit add is split after bit 32 with its carry registered between
+stages 4 and 5. A zero result is +0 unless both operands were -0, and the sum
+starts at +0, so it is never -0. The final RNE_24 of a group sum takes one
+cycle in ``prs_dq_narrow``.
+
+The step's checker (``prs_dq_wadd_chk``) asserts that the larger operand
+never borrows (``a_no_borrow``), that the normalized sum has its leading one
+(``a_norm_lead``), that every result keeps its leading one or is a zero with
+a zero exponent (``a_sum_lead``) and that a zero result is -0 only when both
+operands were (``a_sum_zero_sign``). The step has no valid, so each is judged
+only when the operands it came from were in this form.
 
 Accumulator bounds
 ------------------

@@ -1,8 +1,8 @@
 // Bound checker of the dequantize and write-back unit.
 module prs_dq_chk #(
-    parameter integer BUILD_R = 0,
     parameter integer SPANS   = 3,
-    parameter integer FP_W    = 37,
+    parameter integer SUM_W   = 74,
+    parameter integer TERM_W  = 53,
     parameter integer ADDR_W  = 40,
     parameter integer CREDITS = 16,
     parameter integer DEPTH   = 256,
@@ -61,10 +61,9 @@ module prs_dq_chk #(
     input wire              chain_in_resume,      // read with one span per cycle
     input wire [19+SPANS:0] chain_in_ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [  FP_W-1:0] chain_sum_in,
-    input wire [  FP_W-1:0] chain_err_in,
-    input wire [  FP_W-1:0] chain_term,
-    input wire [  FP_W-1:0] chain_sum_out,
+    input wire [ SUM_W-1:0] chain_sum_in,
+    input wire [TERM_W-1:0] chain_term,
+    input wire [ SUM_W-1:0] chain_sum_out,
     /* verilator lint_off UNUSEDSIGNAL */
     input wire              chain_out_valid,      // read with one span per cycle
     input wire [19+SPANS:0] chain_out_ctrl,
@@ -240,19 +239,21 @@ module prs_dq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || $time == 0) (f0_fire && f0_end) |-> !ret_busy);
 
   // STEP LATENCY
-  // Step 0 adds its span to a (+0, +0) pair exactly, so its sum comes out
-  // unchanged one step latency later. With one span per cycle a returning
-  // span meets the previous span of its row at the chain output.
-  localparam integer STEP_LAT = (BUILD_R != 0) ? PRS_DQ_STEP_LAT_R : PRS_DQ_STEP_LAT_D;
+  // Step 0 adds its span's exact product to a +0 sum, so the product comes
+  // out unchanged, widened to the sum's significand, one step latency later.
+  // With one span per cycle a returning span meets the previous span of its
+  // row at the chain output.
+  localparam integer STEP_LAT = PRS_DQ_STEP_LAT;
+  localparam integer TERM_SIG_W = TERM_W - 1 - PRS_DQ_EXP_W;
   localparam integer CTRL_FINAL = 6;  // control fields of prs_dq_fp
   localparam integer CTRL_TOKEN = 8;
   localparam integer CTRL_ROW = 11;
 
-  wire step_from_zero = chain_in_valid && (chain_sum_in == '0) && (chain_err_in == '0) &&
-      (chain_term[PRS_DQ_SIG_W-1:0] != {PRS_DQ_SIG_W{1'b0}});
+  wire step_from_zero = chain_in_valid && (chain_sum_in == '0) && chain_term[TERM_SIG_W-1];
+  wire [SUM_W-1:0] term_as_sum = {chain_term, {(PRS_DQ_SUM_SIG_W - TERM_SIG_W) {1'b0}}};
 
   reg [STEP_LAT-1:0] step_check;
-  reg [FP_W-1:0] step_expect[0:STEP_LAT-1];
+  reg [SUM_W-1:0] step_expect[0:STEP_LAT-1];
   integer stage;
 
   always @(posedge clk or negedge rst_n) begin
@@ -264,7 +265,7 @@ module prs_dq_chk #(
   end
 
   always @(posedge clk) begin
-    step_expect[0] <= chain_term;
+    step_expect[0] <= term_as_sum;
     for (stage = 1; stage < STEP_LAT; stage = stage + 1) begin
       step_expect[stage] <= step_expect[stage-1];
     end
@@ -369,9 +370,9 @@ module prs_dq_chk #(
 endmodule
 
 bind prs_dq prs_dq_chk #(
-    .BUILD_R(BUILD_R),
     .SPANS  (SPANS),
-    .FP_W   (PRS_DQ_FP_W),
+    .SUM_W  (PRS_DQ_SUM_W),
+    .TERM_W (1 + PRS_DQ_EXP_W + ACC_W + 8),
     .ADDR_W (ADDR_W),
     .CREDITS(PRS_DQ_CREDITS),
     .DEPTH  (BUNDLE_DEPTH),
@@ -429,7 +430,6 @@ bind prs_dq prs_dq_chk #(
     .chain_in_resume    (u_fp.u_chain.in_resume),
     .chain_in_ctrl      (u_fp.u_chain.in_ctrl),
     .chain_sum_in       (u_fp.u_chain.step_sum_in[0]),
-    .chain_err_in       (u_fp.u_chain.step_err_in[0]),
     .chain_term         (u_fp.u_chain.step_term[0]),
     .chain_sum_out      (u_fp.u_chain.step_sum_out[0]),
     .chain_out_valid    (u_fp.u_chain.out_valid),

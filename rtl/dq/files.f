@@ -1,10 +1,10 @@
 rtl/dq/prs_dq_pipe.v
 rtl/dq/prs_dq_fmul.v
 rtl/dq/prs_dq_imul.v
-rtl/dq/prs_dq_fadd.v
+rtl/dq/prs_dq_wadd.v
+rtl/dq/prs_dq_narrow.v
 rtl/dq/prs_dq_bf16.v
 rtl/dq/prs_dq_ascale.v
-rtl/dq/prs_dq_twosum.v
 rtl/dq/prs_dq_scale.v
 rtl/dq/prs_dq_bq.v
 rtl/dq/prs_dq_issue.v

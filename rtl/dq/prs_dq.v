@@ -425,10 +425,9 @@ module prs_dq #(
   wire [16*SPANS-1:0] res_value;
 
   prs_dq_fp #(
-      .BUILD_R(BUILD_R),
-      .ACC_W  (ACC_W),
-      .FRAC_W ((BUILD_R != 0) ? PRS_ACC_FRAC_R : 0),
-      .SPANS  (SPANS)
+      .ACC_W (ACC_W),
+      .FRAC_W((BUILD_R != 0) ? PRS_ACC_FRAC_R : 0),
+      .SPANS (SPANS)
   ) u_fp (
       .clk            (clk),
       .rst_n          (rst_n),

@@ -1,9 +1,8 @@
-// Dequantize datapath: scale lookup, products, compensated group sums and BF16 rounding.
+// Dequantize datapath: scale lookup, products, group sums and BF16 rounding.
 module prs_dq_fp #(
-    parameter integer BUILD_R = 0,
-    parameter integer ACC_W   = 32,
-    parameter integer FRAC_W  = 0,
-    parameter integer SPANS   = 3
+    parameter integer ACC_W  = 32,
+    parameter integer FRAC_W = 0,
+    parameter integer SPANS  = 3
 ) (
     input  wire                clk,
     input  wire                rst_n,
@@ -50,19 +49,24 @@ module prs_dq_fp #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer FP_W = PRS_DQ_FP_W;
+  localparam integer SUM_W = PRS_DQ_SUM_W;
   localparam integer PAIR_W = PRS_DQ_PAIR_W;
+  localparam integer TERM_SIG_W = ACC_W + 8;  // exact product of a span and a BF16 scale
+  localparam integer TERM_W = 1 + PRS_DQ_EXP_W + TERM_SIG_W;
   localparam integer ROWS_PER_WORD = PRS_DQ_PAIR_ROWS;
   localparam integer WORD_W = 8;
   localparam integer IMUL_LAT = PRS_DQ_IMUL_LAT;
   localparam integer ASCALE_LAT = 2;
   localparam integer FMUL_LAT = 3;
-  localparam integer ADD_LAT = PRS_DQ_ADD_LAT;
+  localparam integer NARROW_LAT = 1;
   // The issue stage and the chain take the step latency from here.
-  localparam integer STEP_LAT = (BUILD_R != 0) ? PRS_DQ_STEP_LAT_R : PRS_DQ_STEP_LAT_D;
+  localparam integer STEP_LAT = PRS_DQ_STEP_LAT;
   localparam integer CHAIN_LAT = SPANS * STEP_LAT;
   localparam integer BF16_LAT = 2;
-  localparam integer TAIL_LAT = ADD_LAT + FMUL_LAT + BF16_LAT;
+  localparam integer TAIL_LAT = NARROW_LAT + FMUL_LAT + BF16_LAT;
   localparam integer ROW_LAT = FMUL_LAT + BF16_LAT;
+  // Cycles from the chain input to the group sum's activation scale.
+  localparam integer GROUP_SCALE_LAT = CHAIN_LAT + NARROW_LAT - ASCALE_LAT;
   // Cycles from an F1 load to the pair write at the end of the chain.
   localparam integer HAZARD_DEPTH = 2 + IMUL_LAT + CHAIN_LAT;
   // Cycles a row op waits after a group op, so its result comes out later.
@@ -75,7 +79,7 @@ module prs_dq_fp #(
   localparam integer CTRL_WORD_LAST = 4;
   localparam integer CTRL_HALF = 5;
   localparam integer CTRL_FINAL = 6;  // last span of the row in this op
-  localparam integer CTRL_RESUME = 7;  // (s, e) comes back from the step
+  localparam integer CTRL_RESUME = 7;  // the row's sum comes back from the step
   localparam integer CTRL_TOKEN = 8;  // 3 bits
   localparam integer CTRL_ROW = 11;  // 8 bits
   localparam integer CTRL_SPREAD = 19;  // the op's rows take a step each
@@ -181,8 +185,8 @@ module prs_dq_fp #(
   };
 
   // F2: OPERANDS
-  // An empty position adds +0 to (s, e), which leaves both unchanged because
-  // neither is ever -0.
+  // An empty position adds +0 to the row's sum, which leaves it unchanged
+  // because the sum is never -0.
   reg f2_valid;
   reg [CTRL_W-1:0] f2_ctrl;
   reg [SPANS*ACC_W-1:0] f2_value;
@@ -212,24 +216,22 @@ module prs_dq_fp #(
   end
 
   // PRODUCTS WITH THE WEIGHT SCALE
+  // Row ops scale the rounded product, and group ops sum the exact one.
   wire [FP_W-1:0] term[0:SPANS-1];
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [FP_W-1:0] term_low[0:SPANS-1];  // build R only
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SPANS*TERM_W-1:0] terms;
 
   genvar j;
   generate
     for (j = 0; j < SPANS; j = j + 1) begin : g_imul
       prs_dq_imul #(
           .ACC_W (ACC_W),
-          .FRAC_W(FRAC_W),
-          .LOW   (BUILD_R)
+          .FRAC_W(FRAC_W)
       ) u_imul (
-          .clk     (clk),
-          .value   (f2_value[j*ACC_W+:ACC_W]),
-          .scale   (f2_scales[j*16+:16]),
-          .prod    (term[j]),
-          .prod_low(term_low[j])
+          .clk  (clk),
+          .value(f2_value[j*ACC_W+:ACC_W]),
+          .scale(f2_scales[j*16+:16]),
+          .prod (term[j]),
+          .exact(terms[j*TERM_W+:TERM_W])
       );
     end
   endgenerate
@@ -313,43 +315,28 @@ module prs_dq_fp #(
   );
 
   // PER GROUP: ACCUMULATION STEPS IN ASCENDING K
-  wire [SPANS*FP_W-1:0] terms;
-  wire [SPANS*FP_W-1:0] terms_low;
   wire c_valid;
   wire [CTRL_W-1:0] c_ctrl;
-  wire [14:0] c_absmax;
-  wire [SPANS*FP_W-1:0] c_sums;
-  wire [SPANS*FP_W-1:0] c_errs;
-
-  generate
-    for (j = 0; j < SPANS; j = j + 1) begin : g_terms
-      assign terms[j*FP_W+:FP_W] = term[j];
-      assign terms_low[j*FP_W+:FP_W] = term_low[j];
-    end
-  endgenerate
+  wire [SPANS*SUM_W-1:0] c_sums;
 
   prs_dq_chain #(
-      .BUILD_R (BUILD_R),
-      .SPANS   (SPANS),
-      .CTRL_W  (CTRL_W),
-      .STEP_LAT(STEP_LAT)
+      .SPANS     (SPANS),
+      .CTRL_W    (CTRL_W),
+      .TERM_SIG_W(TERM_SIG_W),
+      .STEP_LAT  (STEP_LAT)
   ) u_chain (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (clear),
-      .in_valid    (m_valid & m_group),
-      .in_ctrl     (m_ctrl),
-      .in_spread   (m_ctrl[CTRL_SPREAD]),
-      .in_resume   (m_ctrl[CTRL_RESUME]),
-      .in_absmax   (m_absmax),
-      .in_pair     (m_pair),
-      .in_terms    (terms),
-      .in_terms_low(terms_low),
-      .out_valid   (c_valid),
-      .out_ctrl    (c_ctrl),
-      .out_absmax  (c_absmax),
-      .out_sums    (c_sums),
-      .out_errs    (c_errs)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (m_valid & m_group),
+      .in_ctrl  (m_ctrl),
+      .in_spread(m_ctrl[CTRL_SPREAD]),
+      .in_resume(m_ctrl[CTRL_RESUME]),
+      .in_pair  (m_pair),
+      .in_terms (terms),
+      .out_valid(c_valid),
+      .out_ctrl (c_ctrl),
+      .out_sums (c_sums)
   );
 
   wire c_end = c_ctrl[CTRL_END];
@@ -366,7 +353,7 @@ module prs_dq_fp #(
   wire [ROWS_PER_WORD*PAIR_W-1:0] wb_data;
   wire c_writes = c_valid & ~c_end & ~c_last & c_final;
   wire [2:0] c_sub = c_row[2:0];
-  wire [PAIR_W-1:0] c_pair = {c_errs[FP_W-1:0], c_sums[FP_W-1:0]};
+  wire [PAIR_W-1:0] c_pair = c_sums[SUM_W-1:0];
 
   reg [ROWS_PER_WORD*PAIR_W-1:0] wb_merged;
   integer r;
@@ -392,35 +379,29 @@ module prs_dq_fp #(
   assign pair_wr_addr = {c_token, c_row[7:3]};
   assign pair_wr_data = wb_merged;
 
-  // GROUP RESULT: Y = BF16(RNE24(RNE24(S + E) * AS))
+  // GROUP RESULT: Y = BF16(RNE24(RNE24(ACC) * AS))
   // Only lane 0 has a result in a chained op, and every lane in a spread op.
   wire [FP_W-1:0] group_total[0:SPANS-1];
   wire [14:0] group_absmax;
 
   generate
     for (j = 0; j < SPANS; j = j + 1) begin : g_total
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [FP_W-1:0] total_err;  // only the rounded s + e is scaled
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      prs_dq_fadd u_total (
-          .clk(clk),
-          .a  (c_sums[j*FP_W+:FP_W]),
-          .b  (c_errs[j*FP_W+:FP_W]),
-          .sum(group_total[j]),
-          .err(total_err)
+      prs_dq_narrow u_total (
+          .clk  (clk),
+          .sum  (c_sums[j*SUM_W+:SUM_W]),
+          .value(group_total[j])
       );
     end
   endgenerate
 
   prs_dq_pipe #(
       .WIDTH(15),
-      .DEPTH(ADD_LAT - ASCALE_LAT)
+      .DEPTH(GROUP_SCALE_LAT)
   ) u_group_absmax (
       .clk     (clk),
       .rst_n   (1'b1),
       .clear   (1'b0),
-      .in_data (c_absmax),
+      .in_data (m_absmax),
       .out_data(group_absmax)
   );
 
@@ -428,20 +409,22 @@ module prs_dq_fp #(
   // A group op reaches the units ROW_GAP cycles later than a row op loaded in
   // the same cycle, and a row op loads more than ROW_GAP cycles after any
   // group op, so the two never meet. The absmax goes in two cycles before the
-  // product, for the activation scale, which lane 0 makes for every lane.
+  // product, for the activation scale, which lane 0 makes for every lane. For
+  // a group op that is before the chain's output, so it is taken at the chain
+  // input.
   wire group_at_scale;
   wire group_at_product;
   wire [FP_W-1:0] lane0_scaled;
 
   prs_dq_pipe #(
       .WIDTH(1),
-      .DEPTH(ADD_LAT - ASCALE_LAT),
+      .DEPTH(GROUP_SCALE_LAT),
       .RESET(1)
   ) u_group_at_scale (
       .clk     (clk),
       .rst_n   (rst_n),
       .clear   (clear),
-      .in_data (c_valid),
+      .in_data (m_valid & m_group),
       .out_data(group_at_scale)
   );
 

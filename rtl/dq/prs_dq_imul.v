@@ -1,14 +1,13 @@
-// Product of a signed fixed-point sum and a BF16 scale, rounded to 24 significant bits.
+// Product of a signed fixed-point sum and a BF16 scale, exact and rounded to 24 significant bits.
 module prs_dq_imul #(
     parameter integer ACC_W  = 32,
-    parameter integer FRAC_W = 0,
-    parameter integer LOW    = 0
+    parameter integer FRAC_W = 0
 ) (
     clk,
     value,
     scale,
     prod,
-    prod_low
+    exact
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -24,16 +23,13 @@ module prs_dq_imul #(
   input wire [ACC_W-1:0] value;
   input wire [PRS_DQ_BF16_W-1:0] scale;
   output wire [FP_W-1:0] prod;
-  output wire [FP_W-1:0] prod_low;
+  output wire [EXP_W+ACC_W+8:0] exact;  // significand of ACC_W + 8 bits
 
   localparam integer PROD_W = ACC_W + 8;
-  localparam integer REM_W = PROD_W - SIG_W;
   localparam integer LZ_W = 7;
-  localparam integer LOW_LZ_W = 5;
   localparam [EXP_W-1:0] BF16_BIAS = 12'd127;
   localparam integer EXP_OFFSET_I = PROD_W - 1 - 7 - FRAC_W;  // product MSB over the scale LSB
   localparam [EXP_W-1:0] EXP_OFFSET = EXP_OFFSET_I[EXP_W-1:0];
-  localparam [EXP_W-1:0] LOW_EXP_OFFSET = SIG_W[EXP_W-1:0];
 
   // STAGE 1: MAGNITUDE AND SCALE DECODE
   reg [ACC_W-1:0] mag_s1;
@@ -89,8 +85,10 @@ module prs_dq_imul #(
   wire [SIG_W:0] rounded = {1'b0, kept} + {{SIG_W{1'b0}}, increment};
 
   reg [FP_W-1:0] prod_s4;
+  reg [EXP_W+PROD_W:0] exact_s4;
 
   always @(posedge clk) begin
+    exact_s4 <= {sign_s3, norm_s3[PROD_W-1] ? exp_s3 : {EXP_W{1'b0}}, norm_s3};
     if (!norm_s3[PROD_W-1]) begin
       prod_s4 <= {sign_s3, {EXP_W{1'b0}}, {SIG_W{1'b0}}};
     end else if (rounded[SIG_W]) begin
@@ -100,55 +98,7 @@ module prs_dq_imul #(
     end
   end
 
-  assign prod = prod_s4;
-
-  // LOW PART: PRODUCT MINUS ITS ROUNDED VALUE
-  generate
-    if (LOW == 0) begin : g_no_low
-      assign prod_low = {FP_W{1'b0}};
-    end else begin : g_low
-      // The remainder is at most half a unit of the kept bits, so its
-      // magnitude fits the 24 remainder bits of a 48-bit product.
-      wire [REM_W-1:0] rem = norm_s3[REM_W-1:0];
-      reg [REM_W-1:0] low_mag_s4;
-      reg low_sign_s4;
-      reg [EXP_W-1:0] low_exp_s4;
-
-      always @(posedge clk) begin
-        low_mag_s4  <= increment ? (~rem + 1'b1) : rem;
-        low_sign_s4 <= sign_s3 ^ increment;
-        low_exp_s4  <= exp_s3 - LOW_EXP_OFFSET;
-      end
-
-      // STAGE 5: NORMALIZE THE LOW PART
-      reg [LOW_LZ_W-1:0] low_lead;
-      integer b;
-      always @(*) begin
-        low_lead = {LOW_LZ_W{1'b0}};
-        for (b = 0; b < REM_W; b = b + 1) begin
-          if (low_mag_s4[b]) begin
-            low_lead = REM_W[LOW_LZ_W-1:0] - 1'b1 - b[LOW_LZ_W-1:0];
-          end
-        end
-      end
-
-      wire [REM_W-1:0] low_norm = low_mag_s4 << low_lead;
-      reg  [ FP_W-1:0] low_s5;
-
-      always @(posedge clk) begin
-        if (low_mag_s4 == {REM_W{1'b0}}) begin
-          low_s5 <= {(EXP_W + SIG_W + 1) {1'b0}};
-        end else begin
-          low_s5 <= {
-            low_sign_s4,
-            low_exp_s4 - {{(EXP_W - LOW_LZ_W) {1'b0}}, low_lead},
-            low_norm[REM_W-1:REM_W-SIG_W]
-          };
-        end
-      end
-
-      assign prod_low = low_s5;
-    end
-  endgenerate
+  assign prod  = prod_s4;
+  assign exact = exact_s4;
 
 endmodule

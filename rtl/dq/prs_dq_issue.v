@@ -2,9 +2,9 @@
 module prs_dq_issue #(
     parameter integer ACC_W        = 32,
     parameter integer SPANS        = 3,
-    parameter integer STEP_LAT     = 10,
-    parameter integer HAZARD_DEPTH = 36,
-    parameter integer ROW_GAP      = 35
+    parameter integer STEP_LAT     = 8,
+    parameter integer HAZARD_DEPTH = 30,
+    parameter integer ROW_GAP      = 25
 ) (
     clk,
     rst_n,
@@ -123,7 +123,7 @@ module prs_dq_issue #(
   localparam integer PAIR_RAM_W = 768;
   localparam integer PAIR_RAM_DEPTH = 256;
   localparam integer WORD_W = 8;
-  localparam integer GAP_W = 6;
+  localparam integer GAP_W = $clog2(ROW_GAP + 1);
   localparam integer RET_W = 2 + 2 * ACC_W + 8 + 1 + 10;
   // flags, slot, half, token, row, mask, values, entry, absmax, tensor scale
   localparam integer F0_W = 8 + 2 + 1 + 3 + 8 + 3 + 3 * ACC_W + 10 + 15 + PRS_DQ_BF16_W;
@@ -209,7 +209,7 @@ module prs_dq_issue #(
   // F1 LOAD
   // With one span per cycle, a group op runs its row's spans one after
   // another. Each later span returns exactly one step latency after the
-  // previous one, so it meets that span's (s, e) at the step output, and it
+  // previous one, so it meets that span's sum at the step output, and it
   // takes the load slot ahead of F0. While spans are out, F0 holds an op of
   // the same pass, because the pass's end op waits for them, so the pass
   // fields are taken from F0.
