@@ -345,11 +345,18 @@ Weight decoder
 The decoder takes beats from ``prs_wf_*`` into a two-entry input buffer, so
 its ready to the weight fetch comes from registers. The beat at the head of
 the buffer is checked whole in the cycle it is first used: the response, the
-codes or entries of its part and the stream length, ranked as the interface
-specification gives them. A beat with an error is reported and nothing of it
-leaves the decoder. A clean metadata beat goes whole into the buffer of its
-stream, ``prs_dec_sc_*``, or ``prs_dec_of_*`` and ``prs_dec_rs_*`` in build
-R.
+codes or entries of its part and a stream longer than its layout, ranked as
+the interface specification gives them. A beat with an error is reported and
+nothing of it leaves the decoder. A clean metadata beat goes whole into the
+buffer of its stream, ``prs_dec_sc_*``, or ``prs_dec_of_*`` and
+``prs_dec_rs_*`` in build R.
+
+A stream shorter than its layout is short at its first missing beat, which
+never reaches the decoder. Its last beat is therefore taken as a clean beat
+and ends its tile when it is the tile's last, so that tile reports without
+error and its row block can be written. The decoder then takes no further
+beat (``short_pend``) and reports code 0x22 at W_ADDR + W_LEN once the tile
+of the missing beat is current.
 
 A weight beat is decoded in sub-beats, one per cycle, and stays at the head
 of the input buffer until its last sub-beat. The groups of the part enter a

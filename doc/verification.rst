@@ -795,9 +795,9 @@ compare needs no reasoning about how the inputs were derived.
      - the data facts of the cycle before
    * - 2, data facts
      - each entry holds the beat its recorded inputs build (``i_words``),
-       the decoder is neither stopped nor draining and its status code is
-       clean (``i_clean``), and a beat at the head of the current tile raises
-       no error (``i_no_error``)
+       the decoder is neither stopped nor draining nor holding a short
+       stream and its status code is clean (``i_clean``), and a beat at the
+       head of the current tile raises no error (``i_no_error``)
      - the control facts of every cycle
    * - 3, push checks
      - ``a_push_ready``, ``a_push_count``, ``a_push_first``,
@@ -1571,6 +1571,11 @@ as hit when either build hits it.
      - the decoder's input buffer holds two beats
      - 1,961,889
      - 312,205
+   * - ``c_short_tile_end`` (``prs_dec_chk``)
+     - a stream ends right after a tile's last beat, before its layout ends,
+       and the decoder holds the short error for the next tile
+     - 3 in the decoder unit testbench, top-level runs not counted
+     - 3 in the decoder unit testbench, top-level runs not counted
    * - ``c_act_buffer_full``
      - a quantize read waits for room in the quantize buffer
      - 0 (2,383 and 8,850 at 24 lanes)
@@ -2275,12 +2280,6 @@ repeated on a later tree (Survivors and equivalence proofs).
      - ``dv/unit/lut``
      - survived
      - equivalent
-   * - M29
-     - ``dq``
-     - datapath
-     - ``dv/unit/dq``
-     - killed
-     - killed
    * - M30
      - ``seq``
      - datapath
@@ -2318,8 +2317,9 @@ repeated on a later tree (Survivors and equivalence proofs).
      - killed
      - killed
 
-Of the 35 rows, 28 are killed and seven are proved equivalent. In those
-runs every row built and every line was found.
+Of the 34 rows, 27 are killed and seven are proved equivalent. In those
+runs every row built and every line was found. M29 left the table when the
+file holding its line was removed.
 
 Survivors and equivalence proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

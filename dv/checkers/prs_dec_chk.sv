@@ -6,6 +6,7 @@ module prs_dec_chk #(
 ) (
     clk,
     rst_n,
+    prs_seq_job_info,
     prs_seq_tc_dec_valid,
     prs_dec_tc_ready,
     prs_seq_tc_dec,
@@ -38,7 +39,9 @@ module prs_dec_chk #(
     rs_count,
     stopped,
     draining,
+    short_pend,
     beat_take,
+    cur_valid,
     cur_slot,
     cur_job_head,
     sub_index,
@@ -57,6 +60,9 @@ module prs_dec_chk #(
 
   input wire clk;
   input wire rst_n;
+  /* verilator lint_off UNUSEDSIGNAL */  // weight address and length only
+  input wire [2*PRS_JI_W-1:0] prs_seq_job_info;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire prs_seq_tc_dec_valid;
   input wire prs_dec_tc_ready;
   input wire [PRS_TC_W-1:0] prs_seq_tc_dec;
@@ -89,7 +95,9 @@ module prs_dec_chk #(
   input wire [1:0] rs_count;
   input wire stopped;
   input wire draining;
+  input wire short_pend;
   input wire beat_take;
+  input wire cur_valid;
   input wire cur_slot;
   input wire cur_job_head;
   input wire [1:0] sub_index;
@@ -320,6 +328,7 @@ module prs_dec_chk #(
   reg [1:0] pack_ring[0:RING-1];
   reg [8:0] meta_ring[0:RING-1];  // scale, offset and residual beats
   reg [8:0] wt_ring[0:RING-1];
+  reg job_last_ring[0:RING-1];
   reg [8:0] sym_row_ring[0:1][0:RING-1];
   reg [6:0] sym_group_ring[0:1][0:RING-1];
   reg [PRS_GROUP_W-1:0] sym_value_ring[0:1][0:RING-1];
@@ -422,6 +431,7 @@ module prs_dec_chk #(
         pack_ring[ring_wr] <= prs_seq_tc_dec[PRS_TC_PACK+:2];
         meta_ring[ring_wr] <= tc_meta;
         wt_ring[ring_wr] <= prs_seq_tc_dec[PRS_TC_WT_BEATS+:9];
+        job_last_ring[ring_wr] <= prs_seq_tc_dec[PRS_TC_JOB_LAST];
         sym_row_ring[0][ring_wr] <= pick_swap ? pick_row_b : pick_row_a;
         sym_group_ring[0][ring_wr] <= pick_swap ? pick_group_b : pick_group_a;
         sym_row_ring[1][ring_wr] <= pick_swap ? pick_row_a : pick_row_b;
@@ -483,6 +493,64 @@ module prs_dec_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || prs_seq_flush)
                    beat_take |-> stream_rd != ring_wr);
 
+  // SHORT STREAM
+  // The layout end is taken from the tile commands, and the location from
+  // the job record of the slot reported.
+  wire stream_job_end = stream_tile_end && job_last_ring[stream_rd];
+  wire stream_cut = beat_take && head_last && !stream_job_end;
+  wire [ADDR_W-1:0] stream_end[0:1];
+  reg [ADDR_W-1:0] stream_end_before[0:1];  // a cycle late, as the status
+  reg cut_at_tile_end;  // last beat taken ended a tile before the layout end
+  genvar job;
+
+  generate
+    for (job = 0; job < 2; job = job + 1) begin : g_stream_end
+      assign stream_end[job] = prs_seq_job_info[PRS_JI_W*job+PRS_JI_W_ADDR+:ADDR_W] +
+          ADDR_W'(prs_seq_job_info[PRS_JI_W*job+PRS_JI_W_LEN+:32]);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    stream_end_before[0] <= stream_end[0];
+    stream_end_before[1] <= stream_end[1];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_at_tile_end <= 1'b0;
+    end else begin
+      cut_at_tile_end <= stream_cut && stream_tile_end && !prs_seq_flush;
+    end
+  end
+
+  short_set_by_cut :
+  assert property (@(posedge clk) disable iff (!rst_n) !short_pend && !stream_cut |=> !short_pend);
+  short_cut_caught :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stream_cut && !prs_seq_flush |=> short_pend ||
+                   (prs_dec_st_valid && prs_dec_st_code != PRS_ERR_NONE));
+  short_takes_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   short_pend |-> !head_pop && !prs_dec_wf_ready && !draining);
+  short_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   short_pend && cur_valid && !stopped && !prs_seq_flush |=>
+                   prs_dec_st_valid && prs_dec_st_code == PRS_ERR_W_SHORT);
+  short_status_from_cut :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prs_dec_st_valid && prs_dec_st_code == PRS_ERR_W_SHORT |-> short_pend);
+  short_status_loc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   prs_dec_st_valid && prs_dec_st_code == PRS_ERR_W_SHORT |->
+                   prs_dec_st_loc == stream_end_before[prs_dec_st_slot]);
+  // A tile the stream holds whole is reported clean, or with an error of its
+  // own last beat, never as short.
+  short_tile_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cut_at_tile_end |-> prs_dec_st_valid && prs_dec_st_code != PRS_ERR_W_SHORT);
+  c_short_tile_end :
+  cover property (@(posedge clk) disable iff (!rst_n) cut_at_tile_end && short_pend);
+
   // GEARBOX AND BUFFERS
   gearbox_depth :
   assert property (@(posedge clk) disable iff (!rst_n) gb_count <= 9'(2 * LANES) && gb_tiles <= 2'd2);
@@ -520,6 +588,7 @@ bind prs_dec prs_dec_chk #(
 ) u_prs_dec_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
+    .prs_seq_job_info    (prs_seq_job_info),
     .prs_seq_tc_dec_valid(prs_seq_tc_dec_valid),
     .prs_dec_tc_ready    (prs_dec_tc_ready),
     .prs_seq_tc_dec      (prs_seq_tc_dec),
@@ -552,7 +621,9 @@ bind prs_dec prs_dec_chk #(
     .rs_count            (rs_count),
     .stopped             (stopped),
     .draining            (draining),
+    .short_pend          (short_pend),
     .beat_take           (beat_take),
+    .cur_valid           (cur_valid),
     .cur_slot            (cur_slot),
     .cur_job_head        (cur_job_head),
     .sub_index           (sub_index),

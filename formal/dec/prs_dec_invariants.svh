@@ -207,7 +207,8 @@
           (nxt_tc[PRS_TC_JOB_LAST] == tile_last[nxt_tile]) &&
           (dut.nxt_groups == {8'd0, tile_rows[nxt_tile]} * {8'd0, tile_groups[nxt_tile]}));
 
-      wire clean_holds = !dut.stopped && !dut.draining && (dut.prs_dec_st_code == PRS_ERR_NONE);
+      wire clean_holds = !dut.stopped && !dut.draining && !dut.short_pend &&
+          (dut.prs_dec_st_code == PRS_ERR_NONE);
 
       // Every tile taken has a legal shape, and the tags lie inside their tiles.
       reg tiles_legal;
