@@ -57,7 +57,12 @@ Test plan
        ``test_k_ends_two_bit``, ``test_k_ends_five_trit``,
        ``test_k_ends_three_of_four`` (K = 128 to 32,768), ``test_n_one``,
        ``test_n_32768``, ``test_n_65536``, ``test_scale_per_group_random``
-       (scales over 2^-20 to 2^20), ``test_batch_limits``,
+       (scales over 2^-20 to 2^20), ``test_scale_per_group_small_term`` (a
+       2^-10 group term between 2^40 and 2^15 terms that later groups cancel,
+       so y must be 0x3a80), ``test_scale_per_group_wide_random`` (group
+       scales over 2^-60 to 2^60 with cancelling groups, on sparse rows whose
+       float64 sum in ascending K is exact, so each output must also equal
+       the rounded exact sum), ``test_batch_limits``,
        ``test_fields_at_limits_accepted``, and under ``PRS_LONG=1``
        ``test_long_range_ends`` and ``test_long_n_batches``
    * - Job flow
@@ -113,7 +118,11 @@ Test plan
        ``test_error_record_write_after_field_error``,
        ``test_error_record_write_job_behind`` (SLVERR on a record with the
        next job already running), ``test_error_write_after_resume``, and in
-       ``test_errors.py`` every descriptor code
+       ``test_errors.py`` streams that end exactly at a tile's end
+       (``test_error_short_at_block_end``, cut after row block 0 of a one-slice
+       job, whose outputs must be written and answered before the 0x22
+       record, after the first tile of a row block, and after the last tile
+       of row block 0 in a three-slice job), every descriptor code
        (``test_error_fields_a`` to ``_c``) with values just past each limit,
        values whose set bits lie above a narrower field (BATCH 0x11, N
        0x8000_0001, K 0x0001_0080), reserved fields with only bit 0, bit 31

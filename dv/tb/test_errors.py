@@ -396,6 +396,76 @@ async def test_error_code_and_length(dut):
     assert [b.block for b in failed.blocks] == [0], "a long stream must leave its last row block unwritten"
 
 
+def check_cut_outputs(tb, image, outcome, rows, mark):
+    """Outputs of the first rows are written and answered OKAY before the record, and no later row is written.
+
+    The bursts are those on the data port since write burst mark.
+    """
+    d = image.desc
+    bursts = [b for b in tb.monitor.write_bursts[mark:] if b.rid == 1]
+    records = [b for b in tb.monitor.write_bursts[mark:] if b.rid == 0 and b.address == outcome.slot_addr]
+    assert records and records[0].w_edge is not None, f"no record written at {outcome.slot_addr:#x}"
+    issued = min(records[0].edge, records[0].w_edge)
+    first = tb.monitor.write_bursts[mark]
+    for t in range(d.batch):
+        base = d.y_addr + t * d.y_stride
+        low, high = base + 2 * rows, base + jb.round_up(2 * d.n, 64)
+        mine = [b for b in bursts if b.address < base + 2 * rows and b.address + 64 * (b.length + 1) > base]
+        past = [(b.edge, hex(b.address), b.length) for b in bursts
+                if b.address < high and b.address + 64 * (b.length + 1) > low]
+        assert not past, f"token {t}: output bursts (edge, AWADDR, AWLEN) over rows {rows} on: {past[:4]}"
+        sent = {b.address + 64 * i for b in mine for i in range(b.length + 1)}
+        missing = [beat for beat in range(base, base + 2 * rows, 64) if beat not in sent]
+        assert not missing, f"token {t}: {len(missing)} of {st.ceil_div(2 * rows, 64)} output beats of rows 0 to " \
+            f"{rows - 1} never written, first {missing[0]:#x}; the first write after the doorbell was " \
+            f"{first.address:#x} (ID {first.rid}) at edge {first.edge}, the record at edge {issued}"
+        late = [(b.edge, hex(b.address), b.b_edge, b.bresp) for b in mine
+                if b.b_edge is None or b.b_edge >= issued or b.bresp != 0]
+        assert not late, f"token {t}: output bursts (edge, AWADDR, B edge, BRESP) not answered OKAY before the " \
+            f"record at edge {issued}: {late[:4]}"
+
+
+@cocotb.test()
+async def test_error_short_at_block_end(dut):
+    """Streams that end exactly at a tile's end, each followed by a full-scratchpad job.
+
+    The short stream is found at its first missing beat, so a row block whose
+    tiles the stream holds whole is written and acknowledged before the 0x22
+    record. The cuts fall after row block 0 of a one-slice job (385 of 451
+    beats), after the first of three tiles of row block 0, and after the
+    last tile of row block 0 of a three-slice job.
+    """
+    tb = await start(dut, 120)
+    # (N, K, packing, scale mode, tiles the stream holds, row blocks written)
+    cases = ((300, 384, pk.PACK_2BIT, st.SCALE_TENSOR, 1, [0]),
+             (300, 1000, pk.PACK_5TRIT, st.SCALE_ROW, 1, []),
+             (300, 1000, pk.PACK_3OF4, st.SCALE_GROUP_MODE, 3, [0]))
+    for index, (n, k, packing, scale_mode, held, written) in enumerate(cases):
+        tiles = st.tile_layout(n, k, packing, scale_mode)
+        if index == 0:
+            assert [(t.start, t.end) for t in tiles] == [(0, 385), (385, 451)], "layout of the one-slice job"
+        image = tb.factory.make(n, k, packing, scale_mode, w_len_delta=tiles[held - 1].end - tiles[-1].end)
+        d = image.desc
+        assert d.w_len == 64 * tiles[held - 1].end
+
+        after = [full_job(tb, index)]
+        mark = len(tb.monitor.write_bursts)
+        outcomes = await tb.run_jobs([image] + after, check=False)
+        expect_codes(outcomes, [jb.ERR_W_SHORT])
+        failed = outcomes[0]
+        assert failed.location == d.w_addr + d.w_len, \
+            f"model location {failed.location:#x}, want W_ADDR + W_LEN {d.w_addr + d.w_len:#x}"
+        assert [b.block for b in failed.blocks] == written, \
+            f"case {index}: model writes row blocks {[b.block for b in failed.blocks]}, want {written}"
+        check_cut_outputs(tb, image, failed, 256 * len(written), mark)
+        await tb.check(outcomes, [image] + after)
+
+        tb.clear_faults()
+        outcomes = await resume_and_check(tb, after)
+        expect_codes(outcomes, [0])
+        await tb.clear_irq()
+
+
 # ABORT WITH FULL BUFFERS
 
 def fail_second_read(tb, beat):

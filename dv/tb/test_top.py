@@ -785,7 +785,7 @@ async def test_scale_per_tensor(dut):
 
 @cocotb.test()
 async def test_scale_per_group(dut):
-    """Per-group scales spread over 2^-20 to 2^20, so the compensated sum matters."""
+    """Per-group scales spread over 2^-20 to 2^20, so the rounding of the group sum matters."""
     tb = await start(dut, 34)
     images = [tb.factory.make(n, k, pk.PACK_2BIT, st.SCALE_GROUP_MODE, low_exp=-20, high_exp=20)
               for n, k in ((300, 1000), (3, 129), (20, 2048))]
@@ -819,6 +819,240 @@ async def test_scale_per_group_random(dut):
     tb.log.info("jobs (N, K, batch): %s", [(i.desc.n, i.desc.k, i.desc.batch) for i in images])
     outcomes = await tb.run_jobs(images)
     expect_codes(outcomes, [0] * len(images))
+
+
+# PER-GROUP EXACT SUMS
+
+def bf16_of(value):
+    return nm.fraction_to_bf16_exact(Fraction(value))
+
+
+def exact_group_output(partials, scales, act_scale):
+    """BF16(RNE_24(RNE_24(acc) * as)) with acc the exact sum, which the 61-bit sum gives when float64 is exact."""
+    total = sum((Fraction(int(p)) * nm.bf16_value(int(s)).value for p, s in zip(partials, scales)), Fraction(0))
+    acc = nm.rne_num(nm.num(total, False))
+    return nm.to_bf16(nm.rne_num(nm.mul(acc, nm.Num(act_scale, False))))
+
+
+def float64_exact(terms):
+    """Whether every partial sum of the terms, added in order in float64, is exact."""
+    total, exact = 0.0, Fraction(0)
+    for term in terms:
+        exact += term
+        total += float(term)
+        if Fraction(total) != exact:
+            return False
+    return True
+
+
+def group_partials(trits, q, k):
+    """P[t][n][g] of a job, exact integers, shape (batch, N, groups)."""
+    groups = st.ceil_div(k, st.SCALE_GROUP)
+    padded = np.zeros((trits.shape[0], groups * st.SCALE_GROUP), dtype=np.int64)
+    padded[:, :k] = trits[:, :k]
+    values = np.zeros((len(q), groups * st.SCALE_GROUP), dtype=np.int64)
+    values[:, :k] = q
+    return np.einsum("ngk,tgk->tng", padded.reshape(len(padded), groups, -1), values.reshape(len(q), groups, -1))
+
+
+def check_exact_groups(tb, outcome, image):
+    """The model's outputs and the outputs in memory both equal the rounded exact sums."""
+    d = image.desc
+    trits = image.weights.trits.astype(np.int64)
+    q = [token.q for token in outcome.quant]
+    partials = group_partials(trits, q, d.k)
+    model_bad, seen_bad = [], []
+    for t in range(d.batch):
+        seen = np.frombuffer(bytes(tb.mem.read(d.y_addr + t * d.y_stride, 2 * d.n)), dtype="<u2")
+        model = np.concatenate([block.outputs[t] for block in outcome.blocks])
+        for n in range(d.n):
+            want = exact_group_output(partials[t, n], image.weights.scales[n], outcome.quant[t].scale)
+            if int(model[n]) != want:
+                model_bad.append((t, n, int(model[n]), want))
+            if int(seen[n]) != want:
+                seen_bad.append((t, n, int(seen[n]), want))
+    for label, bad in (("model", model_bad), ("memory", seen_bad)):
+        for t, n, value, want in bad[:4]:
+            tb.log.error("job %d t=%d n=%d: %s %#06x, exact sum %#06x", outcome.index, t, n, label, value, want)
+    assert not model_bad, f"job {outcome.index}: {len(model_bad)} model outputs differ from the exact sums"
+    assert not seen_bad, f"job {outcome.index}: {len(seen_bad)} outputs in memory differ from the exact sums"
+
+
+@cocotb.test()
+async def test_scale_per_group_small_term(dut):
+    """A 2^-10 term between 2^40 and 2^15 terms that later cancel, K = 640 in five groups.
+
+    The float64 sum of the terms in ascending K is exact at every step, so
+    the 61-bit sum keeps the 2^-10 and y = 2^-10 (0x3a80).
+    """
+    tb = await start(dut, 89)
+    k = 640
+    token = np.zeros(k, dtype=np.uint16)
+    token[1] = bf16_of(127)
+    trits = np.zeros((1, k), dtype=np.int8)
+    for element, trit in ((0, 1), (128, 1), (256, 1), (384, -1), (512, -1)):
+        token[element] = bf16_of(1)
+        trits[0, element] = trit
+    scales = np.array([[0x5380, 0x4700, 0x3A80, 0x5380, 0x4700]], dtype=np.uint16)
+    weights = st.WeightSet(1, k, pk.PACK_2BIT, st.SCALE_GROUP_MODE, trits, scales)
+    image = tb.factory.make(1, k, pk.PACK_2BIT, st.SCALE_GROUP_MODE, weights=weights, tokens=[token])
+    outcomes = await tb.run_jobs([image], check=False)
+    expect_codes(outcomes, [0])
+    quant = outcomes[0].quant[0]
+    levels = {int(i): quant.q[i] for i in np.flatnonzero(quant.q)}
+    assert quant.scale == 1 and levels == {0: 1, 1: 127, 128: 1, 256: 1, 384: 1, 512: 1}, \
+        f"activation scale {quant.scale}, q {levels}"
+    seen = int.from_bytes(bytes(tb.mem.read(image.desc.y_addr, 2)), "little")
+    model = int(outcomes[0].blocks[0].outputs[0, 0])
+    assert seen == 0x3A80, f"y = {seen:#06x}, want 0x3a80 (model {model:#06x})"
+    assert model == 0x3A80, f"model y = {model:#06x}, want 0x3a80"
+    await tb.check(outcomes, [image])
+
+
+WIDE_TAPS = (8, 44, 100)  # elements of each 128-element group with a nonzero q
+WIDE_EXPONENTS = (-60, 60)
+WIDE_SPAN = 48  # exponents of one row's active groups
+WIDE_DROP = (44, 53)  # from the largest term's exponent to the smallest's
+
+
+def set_trit(trits, row, element, value, packing, rng):
+    """Set one trit. A three-of-four group of four keeps its single zero elsewhere when the trit is nonzero."""
+    trits[row, element] = value
+    if packing != pk.PACK_3OF4:
+        return
+    base = element - element % 4
+    others = [base + j for j in range(4) if base + j != element]
+    trits[row, others] = rng.choice([-1, 1], size=3)
+    if value:
+        trits[row, others[int(rng.integers(0, 3))]] = 0
+
+
+def wide_token(rng, k):
+    """x = 127 at element 1, and the same small integer at each tap position of every group, so q = x."""
+    values = []
+    for _ in WIDE_TAPS:
+        magnitude = 1 << int(rng.integers(0, 7)) if rng.random() < 0.5 else int(rng.integers(1, 127))
+        values.append(magnitude if rng.random() < 0.5 else -magnitude)
+    token = np.zeros(k, dtype=np.uint16)
+    token[1] = bf16_of(127)
+    for base in range(0, k, st.SCALE_GROUP):
+        for tap, value in zip(WIDE_TAPS, values):
+            if base + tap < k:
+                token[base + tap] = bf16_of(value)
+    return token, values
+
+
+def wide_scale(rng, low=WIDE_EXPONENTS[0], high=WIDE_EXPONENTS[1]):
+    exponent = int(rng.integers(low, high + 1))
+    mantissa = 0 if rng.random() < 0.3 else int(rng.integers(0, 128))
+    return int(rng.integers(0, 2)) << 15 | (exponent + 127) << 7 | mantissa
+
+
+def wide_taps(rng, usable):
+    taps = np.zeros(len(WIDE_TAPS), dtype=np.int8)
+    while not taps.any():
+        taps[usable] = rng.integers(-1, 2, size=len(usable))
+    return taps
+
+
+def cancel(taps, scales, source, target, rng):
+    """Give a group the term of an earlier group with the opposite sign, by its trits or by its scale."""
+    if rng.random() < 0.5:
+        taps[target], scales[target] = -taps[source], scales[source]
+    else:
+        taps[target], scales[target] = taps[source], scales[source] ^ 0x8000
+
+
+def wide_row(rng, groups, widths, tap_values):
+    """Tap trits (groups, taps) and scales of one row, drawn by one of two recipes.
+
+    Half the rows with five whole groups carry three single-tap terms and
+    then the two larger ones negated, so only the smallest is left. Its
+    scale exponent lies 44 to 53 below the largest one's, which puts the
+    three terms past the 48 bits of an FP32 pair and, when short enough,
+    still inside float64. The other rows take up to six groups with
+    exponents inside a window of WIDE_SPAN, each after the first cancelling
+    an earlier one with probability 0.6.
+    """
+    taps = np.zeros((groups, len(WIDE_TAPS)), dtype=np.int8)
+    scales = np.array([wide_scale(rng) for _ in range(groups)], dtype=np.uint16)
+    whole = [c for c in range(groups) if widths[c] > WIDE_TAPS[-1]]
+    if len(whole) >= 5 and rng.random() < 0.5:
+        chosen = np.sort(rng.choice(whole, size=5, replace=False))
+        drop = int(rng.integers(WIDE_DROP[0], WIDE_DROP[1] + 1))
+        step = int(rng.integers(20, drop - 19))
+        top = int(rng.integers(WIDE_EXPONENTS[0] + drop, WIDE_EXPONENTS[1] + 1))
+        exponents = [top, top - step, top - drop]
+        order = rng.permutation(3)
+        for c, level in zip(chosen[:3], order):
+            taps[c, int(rng.integers(0, len(WIDE_TAPS)))] = rng.choice([-1, 1])
+            scales[c] = wide_scale(rng, exponents[level], exponents[level])
+        larger = [chosen[int(np.flatnonzero(order == level)[0])] for level in (0, 1)]
+        for source, target in zip(rng.permutation(larger), chosen[3:]):
+            cancel(taps, scales, source, target, rng)
+    else:
+        eligible = [c for c in range(groups) if widths[c] > WIDE_TAPS[0]]
+        active = np.sort(rng.choice(eligible, size=int(rng.integers(1, min(len(eligible), 6) + 1)), replace=False))
+        low = int(rng.integers(WIDE_EXPONENTS[0], WIDE_EXPONENTS[1] - WIDE_SPAN + 1))
+        for c in active:
+            scales[c] = wide_scale(rng, low, low + WIDE_SPAN)
+            taps[c] = wide_taps(rng, [i for i, tap in enumerate(WIDE_TAPS) if tap < widths[c]])
+        for position in range(1, len(active)):
+            source, target = active[int(rng.integers(0, position))], active[position]
+            if rng.random() < 0.6 and all(WIDE_TAPS[i] < widths[target] for i in np.flatnonzero(taps[source])):
+                cancel(taps, scales, source, target, rng)
+    terms = []
+    for values in tap_values:
+        partials = taps.astype(np.int64) @ np.asarray(values, dtype=np.int64)
+        terms.append([Fraction(int(p)) * nm.bf16_value(int(s)).value for p, s in zip(partials, scales)])
+    return taps, scales, terms
+
+
+def wide_group_image(tb, n, k, packing, batch):
+    """A per-group job with scales over 2^-60 to 2^60 on rows whose float64 sums are exact."""
+    rng = tb.rng
+    groups = st.ceil_div(k, st.SCALE_GROUP)
+    widths = [min(st.SCALE_GROUP, k - st.SCALE_GROUP * c) for c in range(groups)]
+    tokens, tap_values = zip(*[wide_token(rng, k) for _ in range(batch)])
+    trits = pk.random_groups(rng, n * st.ceil_div(k, 4), packing).reshape(n, -1).copy()
+    scales = np.zeros((n, groups), dtype=np.uint16)
+    tries = 0
+    for r in range(n):
+        while True:
+            tries += 1
+            assert tries < 100 * n, "no exact rows drawn in 100 tries a row"
+            taps, scales[r], terms = wide_row(rng, groups, widths, tap_values)
+            if all(float64_exact(row_terms) for row_terms in terms):
+                break
+        set_trit(trits, r, 1, 0, packing, rng)
+        for c in range(groups):
+            for i, tap in enumerate(WIDE_TAPS):
+                if tap < widths[c]:
+                    set_trit(trits, r, st.SCALE_GROUP * c + tap, int(taps[c, i]), packing, rng)
+    weights = st.WeightSet(n, k, packing, st.SCALE_GROUP_MODE, trits, scales)
+    tb.log.info("N %d K %d packing %d batch %d: %d rows drawn for %d exact", n, k, packing, batch, tries, n)
+    return tb.factory.make(n, k, packing, st.SCALE_GROUP_MODE, batch=batch, weights=weights, tokens=list(tokens))
+
+
+@cocotb.test()
+async def test_scale_per_group_wide_random(dut):
+    """Random per-group jobs, group scales over 2^-60 to 2^60 with cancelling groups, on sparse rows.
+
+    Every row's float64 sum of its terms in ascending K is exact, so each
+    output must equal the rounded exact sum, besides the model and float64
+    checks.
+    """
+    tb = await start(dut, 90)
+    images = []
+    for packing in pk.PACKINGS:
+        n = int(tb.rng.integers(1, 300))
+        k = int(tb.rng.integers(640, 2000))
+        images.append(wide_group_image(tb, n, k, packing, int(tb.rng.integers(1, 3))))
+    outcomes = await tb.run_jobs(images, check=False)
+    expect_codes(outcomes, [0] * len(images))
+    for outcome, image in zip(outcomes, images):
+        check_exact_groups(tb, outcome, image)
+    await tb.check(outcomes, images)
 
 
 @cocotb.test()
