@@ -37,8 +37,9 @@ repository, or says that none does yet.
        against a reference of about 1, and a result of 2^-127 was flushed
        to zero.
      - high
-     - Compensated two-sum accumulation in ascending K with a widened
-       exponent, and gradual underflow in the BF16 rounding.
+     - Per-group sums in ascending K with a widened exponent, now exact
+       products summed into a 61-bit significand (CR-38), and gradual
+       underflow in the BF16 rounding.
      - ``test_directed_group`` and ``test_random_group_cancel`` (dequantize unit testbench), ``test_scale_per_group`` (top level)
    * - DR-04
      - At LANES = 24 the plan cut slices differently, so the layout netlist
@@ -110,8 +111,8 @@ repository, or says that none does yet.
        rounds to 56,896 before the two-sum, so a later P_1 = -56,896 cancels
        it and y = 0 against a reference of about 0.002.
      - high
-     - In build R the product is kept as an exact (high, low) pair, the
-       high part enters the two-sum and the low part the error word.
+     - The exact product enters the per-group sum, which keeps 61
+       significant bits (CR-38).
      - ``test_r_group_cancellation`` and ``test_r_double_rounding`` (top level, build R), ``test_r_directed_group`` (dequantize unit testbench)
    * - DR-14
      - Batch 1, K = 384, N = 256: row block 0's outputs could be written
@@ -571,3 +572,30 @@ use the same columns.
      - ``test_error_record_write_job_behind`` (top level, every model in
        CI), ``test_random_jobs`` at seed 12 in build R at 24 lanes, and the
        record-before-next-job check in the top-level environment
+   * - CR-37
+     - A weight stream that ended exactly after a row block's last tile (N =
+       300, K = 384, two-bit, W_LEN of 385 beats) never wrote that row
+       block. The decoder raised the short error on the stream's last beat
+       and dropped it, so the block's last tile never completed, and the
+       0x22 record was the job's first write.
+     - medium
+     - The last beat is taken as usual and the short stream is reported at
+       its first missing beat, once that beat's tile is current (interface
+       specification, "Errors").
+     - ``test_error_short_at_block_end`` (top level, every model in CI),
+       the ``short_tile_end`` case of the decoder unit testbench, and the
+       decoder checker's short-stream assertions with ``c_short_tile_end``
+   * - CR-38
+     - Per row and group, terms 2^40, 2^15, 2^-10, -2^40 and -2^15 gave
+       y = +0 against 2^-10. The FP32 pair (s, e) of the compensated sum
+       rounds e to 24 bits, so 2^15 + 2^-10 lost the small term, although
+       every float64 sum of these terms is exact.
+     - high
+     - Exact products are summed in ascending K into a 61-bit significand,
+       rounded to nearest even at each step, so the sum is exact wherever
+       a float64 sum of the row's terms is exact (interface specification,
+       "Dequantization").
+     - ``test_scale_per_group_small_term`` and
+       ``test_scale_per_group_wide_random`` (top level, every model in CI),
+       the model's self-tests in ``dv/model``, and the dequantize unit
+       testbench

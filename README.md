@@ -45,8 +45,10 @@ top-level tests at `LANES` = 96:
 - 41-entry lookup tables per group of four activations, double-buffered in
   every lane, one mirrored entry selected per lookup, 96 lookups per cycle,
   three rows per lane row for slices of 128 elements or fewer.
-- Scales per tensor, per row and per row and 128-element group, with the
-  compensated FP32 accumulation of the specification and BF16 output.
+- Scales per tensor, per row and per row and 128-element group, with BF16
+  output. Per row and group the exact products are summed in ascending K
+  into a 61-bit significand, so wherever a float64 sum of a row's terms is
+  exact, the sum is exact too.
   Dequantize returns bundle credits as soon as its queue has room, and in
   the per-group jobs measured no array cycle waits for a credit.
 - Precise errors with the outcome of the specification, including the
@@ -54,8 +56,7 @@ top-level tests at `LANES` = 96:
   and the previous block is acknowledged.
 - Build R (`BUILD_R` = 1): per-span offsets times the activation sum and up
   to four E4M3 residuals per row and slice, in exact fixed point with 9
-  fraction bits and 40-bit accumulators, and the exact (high, low) product
-  in the per-group dequantize.
+  fraction bits and 40-bit accumulators.
 - An AXI4-Lite register block whose every ready and valid output is
   registered, so no output of `prs_top` depends combinationally on an input.
 - Every RAM reader takes its word in the cycle after the read, because the
