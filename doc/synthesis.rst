@@ -504,11 +504,11 @@ runs of that tree did not finish.
      - 0
      - 3.5 hours
    * - ``prs_dec``
-     - 26,259, 3,470 um2
-     - +13.7 ps, +543.8 ps
-     - +28.5 ps, +15.7 ps
+     - 26,329, 3,470 um2
+     - +27.5 ps, +552.6 ps
+     - +17.8 ps, +18.5 ps
      - 0
-     - 2.1 hours
+     - 46 minutes
    * - ``prs_dq``
      - stopped in clock tree synthesis
      -
@@ -521,7 +521,8 @@ run and the test suites. The weight fetch run predates a rewrite of the gated
 FIFO's pointer rotation into the same logic. The decoder's worst setup path
 runs from its input buffer's read select into the gearbox queue, the path
 that is also worst in the 96-lane build R synthesis, and clock tree synthesis
-inserted 1,280 hold buffers in it. The dequantize run stopped in clock tree
+inserted 1,240 hold buffers in it. Its run, with macro clock pins clustered two
+within 60 um, shared the machine only with unit testbench builds. The dequantize run stopped in clock tree
 synthesis when hold repair reached the flow's buffer limit after 9,587
 buffers, with 151.2 ps still missing at the data pins of the scale store's
 macros. Those pins are driven straight from the head register of the scale
@@ -531,8 +532,8 @@ With ``CTS_ARGS`` in ``syn/config.mk`` clustering them at most two within
 60 um, clock tree synthesis of the same placement repaired hold with 7,316
 buffers. That second run then lost its detailed router (five threads) to
 the machine's memory limit at about 21.4 GB, 60 % into the first routing
-pass, while a CI run shared the machine. The sequencer, weight fetch,
-decoder and table builder ran before the clustering was set.
+pass, while a CI run shared the machine. The sequencer, weight fetch
+and table builder ran before the clustering was set.
 The sequencer's routed netlist has 30,261 instances against 23,300 cells in
 its synthesis run. It holds 7,901 buffers, 1,817 of them inserted for hold
 after clock tree synthesis.

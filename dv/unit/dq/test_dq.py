@@ -1,9 +1,12 @@
+import math
 import os
 import random
 import sys
 from fractions import Fraction
 
 import cocotb
+import ml_dtypes
+import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 
@@ -689,7 +692,7 @@ async def test_commit_gating(dut):
 
 @cocotb.test()
 async def test_error_sign(dut):
-    """Per group sums where the kept error term decides the result, rounding up and down."""
+    """Per group sums where bits far below the leading term decide the result, rounding up and down."""
     bench, rng = await start(dut, 7)
     job = Job(rng, 0, GROUP, 1, 8, 384 * 3, 0x40000, 64, absmax=[0x42FE])
     fill_random(job, rng)
@@ -1086,3 +1089,528 @@ if BUILD_R:
         await bench.run_jobs([job])
         count = check_memory(bench, [job])
         dut._log.info("build R cancellation outputs checked: %d", count)
+
+
+# 61-BIT GROUP SUM
+AS_ONE = 0x42FE  # absmax 127, whose activation scale is exactly 1
+EDGE_ABSMAX = [AS_ONE, 0x3F80, 0x0080, 0x7F7F]
+SPAN_LIMIT = 1 << (ACC_W - 1)
+TOKEN_FACTORS = (1, -1, 2, -2, 4, -4, 8, -8)
+ZERO_TERMS = ((0, 0x3F80), (0, 0xBF80), (0, 0x7F00), (0, 0xFF7F), (0, 0x0080), (0, 0x8001),
+              (0, 0x8000), (5, 0x807F), (-3, 0x0001), (1, 0x8000))
+
+
+def pow2(exponent, negative=False):
+    """BF16 pattern of +-2^exponent."""
+    assert -126 <= exponent <= 127, exponent
+    return (0x8000 if negative else 0) | ((exponent + 127) << 7)
+
+
+def bf16_exponent(bits):
+    return ((bits >> 7) & 0xFF) - 127
+
+
+def span_of(partial):
+    fixed = Fraction(partial) * (1 << FRAC_W)
+    assert fixed.denominator == 1, f"P_g {partial} is off the build's grid"
+    assert -SPAN_LIMIT <= fixed < SPAN_LIMIT, f"P_g {partial} is outside the span range"
+    return int(fixed)
+
+
+def fits(terms):
+    return all((Fraction(p) * (1 << FRAC_W)).denominator == 1 and
+               abs(Fraction(p) * (1 << FRAC_W)) < SPAN_LIMIT // 8 for p, _ in terms)
+
+
+def significant_bits(value):
+    numerator = abs(value.numerator)
+    return (numerator >> ((numerator & -numerator).bit_length() - 1)).bit_length() if numerator else 0
+
+
+def round_half_even(value):
+    whole = value.numerator // value.denominator
+    rest = value - whole
+    if rest > Fraction(1, 2) or (rest == Fraction(1, 2) and whole % 2):
+        whole += 1
+    return whole
+
+
+def as_fraction(terms):
+    """The same products with nine bits moved from each scale into P_g, where the scale allows."""
+    moved = []
+    for partial, ws in terms:
+        exponent = bf16_exponent(ws)
+        if partial != 0 and -126 <= exponent <= 127 - FRAC_W:
+            moved.append((Fraction(partial, 1 << FRAC_W), ws + (FRAC_W << 7)))
+        else:
+            moved.append((partial, ws))
+    return moved
+
+
+def group_slots(job, rb):
+    """(tile, group of the tile) of one row block in ascending K."""
+    return [(t, c) for t in job.tiles if t["rb"] == rb for c in range(t["c"])]
+
+
+def place_group_rows(job, plan):
+    """Every (token, n) of the plan gets its terms in ascending K, and rows shorter than
+    the row's group count end in zero terms. The tokens of a row share its scales."""
+    for (tok, n), terms in plan.items():
+        scales = [ws for _, ws in plan[(0, n)]]
+        assert [ws for _, ws in terms] == scales, f"row {n}: scales differ by token"
+        slots = group_slots(job, n // 256)
+        assert len(terms) <= len(slots), f"row {n} has {len(terms)} terms for {len(slots)} groups"
+        padded = list(terms) + [ZERO_TERMS[(n + i) % len(ZERO_TERMS)]
+                                for i in range(len(slots) - len(terms))]
+        for (t, c), (partial, ws) in zip(slots, padded):
+            t["sums"][(tok, n % 256)][c] = span_of(partial)
+            t["scales"][(n % 256) * t["c"] + c] = ws
+
+
+def read_output(bench, job, tok, n):
+    addr = job.y_addr + tok * job.y_stride + 2 * n
+    low, high = bench.memory.get(addr), bench.memory.get(addr + 1)
+    assert low is not None and high is not None, f"output ({tok}, {n}) not written"
+    return low | (high << 8)
+
+
+def float64_scale(ws):
+    value = float(np.array([ws], dtype=np.uint16).view(ml_dtypes.bfloat16).astype(np.float64)[0])
+    return value if abs(value) >= 2.0 ** -126 else math.copysign(0.0, value)
+
+
+def float64_sum(terms):
+    """Ascending float64 sum from +0 and whether every product and partial sum was exact."""
+    total, exact = 0.0, True
+    for partial, ws in terms:
+        scale = float64_scale(ws)
+        term = float(partial) * scale
+        exact &= Fraction(term) == Fraction(partial) * Fraction(scale)
+        following = total + term
+        exact &= Fraction(following) == Fraction(total) + Fraction(term)
+        total = following
+    return total, exact
+
+
+def bf16_of_sum(total, negative, absmax):
+    """y for an exact sum: BF16(RNE_24(RNE_24(acc) * as))."""
+    scale = model.act_scale(absmax)
+    value = model.rne(model.rne(Fraction(total)) * scale.value)
+    return model.bf16_encode(model.Num(value, negative != scale.negative))
+
+
+def check_exact_rows(bench, job, plan):
+    """Outputs of rows whose float64 sum is exact, against that sum taken with Fraction."""
+    checked = 0
+    for (tok, n), terms in plan.items():
+        total, exact = float64_sum(terms)
+        if not exact:
+            continue
+        want = bf16_of_sum(Fraction(total), math.copysign(1.0, total) < 0, job.absmax[tok])
+        seen = read_output(bench, job, tok, n)
+        assert seen == want, f"row {n} token {tok}: {seen:#06x}, exact sum gives {want:#06x}"
+        checked += 1
+    return checked
+
+
+def check_wanted_sums(bench, job, plan, wanted):
+    """Rows with a sum worked out by hand: the model's acc and the outputs of every token."""
+    for n, want in wanted.items():
+        terms = plan[(0, n)]
+        acc = model.group_sum([p for p, _ in terms], [ws for _, ws in terms])
+        assert acc.value == want and (want != 0 or not acc.negative), \
+            f"row {n}: model acc {acc}, by hand {want}"
+        for tok in range(job.batch):
+            seen = read_output(bench, job, tok, n)
+            expect = bf16_of_sum(want, False, job.absmax[tok])
+            assert seen == expect, f"row {n} token {tok}: {seen:#06x}, sum {want} gives {expect:#06x}"
+
+
+async def run_group_plan(dut, seed_offset, rows, absmax, k, wanted=None, **kwargs):
+    """One per-group job whose row n holds rows[n] for every token."""
+    bench, rng = await start(dut, seed_offset, **kwargs)
+    n = len(rows)
+    job = Job(rng, seed_offset % 2, GROUP, len(absmax), n, k, 0x500000,
+              64 * ceil_div(2 * n, 64), absmax=absmax)
+    fill_random(job, rng)
+    plan = {(tok, r): rows[r] for tok in range(job.batch) for r in range(n)}
+    place_group_rows(job, plan)
+    await bench.run_jobs([job])
+    assert [code for _, code, _ in bench.status] == [0] * ceil_div(n, 256), bench.status
+    if wanted:
+        check_wanted_sums(bench, job, plan, wanted)
+    exact = check_exact_rows(bench, job, plan)
+    count = check_memory(bench, [job])
+    dut._log.info("outputs checked: %d, against the exact sum: %d, against a sum by hand: %d",
+                  count, exact, len(wanted or {}) * job.batch)
+    return bench, job, exact
+
+
+def spread_zeros(rng, terms, groups):
+    """Zero terms of either sign at random places before, between and after the others."""
+    terms = list(terms)
+    while len(terms) < groups and rng.random() < 0.6:
+        terms.insert(rng.randrange(len(terms) + 1), rng.choice(ZERO_TERMS))
+    return terms
+
+
+# (m, (numerator, exponent)) of tie_row
+TIE_CASES = [
+    (1, (1, -1)), (2, (1, -1)), (2, ((1 << 28) + 1, -29)), (1, ((1 << 28) - 1, -29)),
+    (2, ((1 << 19) + 1, -20)), (1, ((1 << 19) - 1, -20)), (2, (3, -2)), (1, (1, -2)),
+    (3, (1, -2)), (3, (3, -2)), (2, (-1, -1)), (1, (-1, -1)), (3, (-1, -1)), (4, (-1, -1)),
+    (3, (-((1 << 28) + 1), -29)), (3, (-((1 << 28) - 1), -29)), (1, (-1, -2)), (2, (-3, -2)),
+]
+ALIGN_DISTANCES = (0, 1, 2, 3, 4, 60, 61, 62, 63, 64, 65, 66, 100, 150)
+ALIGN_PATTERNS = ((1 << 61) - 1, (1 << 60) + 1, 1 << 60, 0x1A5A5A5A5A5A5A5B)
+ALIGN_TERM = 0xB5A5B  # 20 bits, odd
+
+
+def tie_row(m, numerator, exponent, shift, sign):
+    """acc = 2^60 + m needs all 61 bits, r lands at the 61st and below, and then
+    2^60 and m are taken off, leaving RNE_61(2^60 + m + r) - 2^60 - m."""
+    terms = [(sign, pow2(60 + shift)), (sign * m, pow2(shift)),
+             (sign * numerator, pow2(exponent + shift)),
+             (-sign, pow2(60 + shift)), (-sign * m, pow2(shift))]
+    rest = round_half_even(m + Fraction(numerator) * Fraction(2) ** exponent) - m
+    return terms, sign * rest * Fraction(2) ** shift
+
+
+def chunk_terms(value, shift, sign):
+    """A value of up to 61 bits as three products of at most 21 significant bits."""
+    return [(sign * (value >> 40), pow2(40 + shift)),
+            (sign * ((value >> 20) & 0xFFFFF), pow2(20 + shift)),
+            (sign * (value & 0xFFFFF), pow2(shift))]
+
+
+def align_row(pattern, distance, shift, sign, term_sign):
+    """A 61-bit acc, a 20-bit term whose top bit is `distance` places below the acc's,
+    then the acc's own products and the term taken off, which leaves the rounding error."""
+    lead = pattern.bit_length() - 1
+    term = (term_sign * sign * ALIGN_TERM, pow2(lead - distance - 19 + shift))
+    build = chunk_terms(pattern, shift, sign)
+    terms = build + [term] + [(-p, ws) for p, ws in build] + [(-term[0], term[1])]
+    want = None
+    if distance >= 63:
+        want = -term[0] * model.bf16_decode(term[1]).value
+    return terms, want
+
+
+def carry_rows(shift, sign):
+    """61 ones plus a half unit carry into a new binade."""
+    ones = (1 << 61) - 1
+    build = chunk_terms(ones, shift, sign)
+    take = [(-p, ws) for p, ws in build]
+    unit = Fraction(2) ** shift
+    rows = [
+        (build + [(sign, pow2(shift - 1))] + take, sign * unit),
+        (build + [(sign * ((1 << 28) - 1), pow2(shift - 29))] + take, Fraction(0)),
+        (build + [(sign * ((1 << 28) + 1), pow2(shift - 29))] + take, sign * unit),
+        (build + [(sign, pow2(shift - 1)), (sign, pow2(shift))] + take, sign * unit),
+        (build + [(sign, pow2(shift - 1)), (sign * 3, pow2(shift))] + take, sign * 5 * unit),
+        (build + [(-sign, pow2(shift - 1))] + take, -sign * unit),
+    ]
+    return rows
+
+
+def tie_rows():
+    rows, wanted = [], {}
+    for shift in (0, 60, -90):
+        for sign in (1, -1):
+            for m, (numerator, exponent) in TIE_CASES:
+                terms, want = tie_row(m, numerator, exponent, shift, sign)
+                wanted[len(rows)] = want
+                rows.append(terms)
+    for shift in (0, -80, 60):
+        for sign in (1, -1):
+            for terms, want in carry_rows(shift, sign):
+                wanted[len(rows)] = want
+                rows.append(terms)
+    return rows, wanted
+
+
+def prepare_rows(rows, seed_offset, groups):
+    """In build R every other row carries fraction bits in P_g, and every row gets zero terms."""
+    rng = random.Random(int(os.environ.get("COCOTB_RANDOM_SEED", "7")) + seed_offset)
+    return [spread_zeros(rng, as_fraction(t) if BUILD_R and i % 2 else t, groups)
+            for i, t in enumerate(rows)]
+
+
+@cocotb.test()
+async def test_group_sum_ties(dut):
+    """Ties and near-ties at the 61st bit of the sum, both ways and both signs, and the
+    carry of 61 ones plus a half unit into the next binade, at three exponents."""
+    rows, wanted = tie_rows()
+    assert sum(1 for w in wanted.values() if w != 0) >= len(wanted) // 2, "too few nonzero results"
+    await run_group_plan(dut, 30, prepare_rows(rows, 30, 9), EDGE_ABSMAX, 384 * 3, wanted)
+
+
+def alignment_rows():
+    rows, wanted = [], {}
+    for i, pattern in enumerate(ALIGN_PATTERNS):
+        for distance in ALIGN_DISTANCES:
+            for term_sign in (1, -1):
+                sign = -1 if (i + distance) % 2 else 1
+                terms, want = align_row(pattern, distance, 0, sign, term_sign)
+                if want is not None:
+                    wanted[len(rows)] = want
+                rows.append(terms)
+    for distance in (61, 64, 190):
+        for term_sign in (1, -1):
+            terms, want = align_row(ALIGN_PATTERNS[0], distance, 80, term_sign, 1)
+            if want is not None:
+                wanted[len(rows)] = want
+            rows.append(terms)
+    deep = [
+        ([(1, pow2(90)), (1, pow2(30)), (-1, pow2(90))], Fraction(2) ** 30),
+        ([(1, pow2(90)), (1, pow2(29)), (-1, pow2(90))], Fraction(0)),
+        ([(0xFFFFF, pow2(60)), (0xABCDE, pow2(19)), (-0xFFFFF, pow2(60))], Fraction(0xABCDE << 19)),
+        ([(0xFFFFF, pow2(60)), (0xABCDF, pow2(18)), (-0xFFFFF, pow2(60))], Fraction(0xABCE0 << 18)),
+        ([(-0xFFFFF, pow2(60)), (-0xABCDF, pow2(18)), (0xFFFFF, pow2(60))], -Fraction(0xABCE0 << 18)),
+        ([(0x80001, pow2(-20)), (-0x80000, pow2(-20))], Fraction(2) ** -20),
+        ([(12345, pow2(50)), (-12345, pow2(50))], Fraction(0)),
+        ([(12345, pow2(50)), (-12345, pow2(50)), (3, pow2(-60))], Fraction(3, 1 << 60)),
+        ([(12345, pow2(50)), (-12345, pow2(50)), (3, pow2(-60)), (1, pow2(0)), (-1, pow2(0))],
+         Fraction(3, 1 << 60)),
+        ([(5, pow2(10)), (-5, pow2(10)), (0, pow2(127)), (1, pow2(-20)), (1, pow2(40)), (-1, pow2(40))],
+         Fraction(1, 1 << 20)),
+        ([(7, pow2(-30)), (-7, pow2(-30)), (1, pow2(60)), (1, pow2(-1)), (-1, pow2(60))], Fraction(0)),
+        ([(7, pow2(-30)), (-7, pow2(-30)), (1, pow2(60)), (3, pow2(-1)), (-1, pow2(60))], Fraction(2)),
+    ]
+    for terms, want in deep:
+        wanted[len(rows)] = want
+        rows.append(terms)
+    return rows, wanted
+
+
+@cocotb.test()
+async def test_group_sum_alignment(dut):
+    """Alignment distances 0 to 4, 60 to 66 and far beyond, deep cancellation, and exact
+    cancellation to +0 followed by more groups."""
+    rows, wanted = alignment_rows()
+    _, _, exact = await run_group_plan(dut, 31, prepare_rows(rows, 31, 9), EDGE_ABSMAX, 384 * 3, wanted)
+    assert exact >= 4 * 13, f"only {exact} outputs had an exact float64 sum"
+
+
+def zero_extreme_rows():
+    ones = chunk_terms((1 << 61) - 1, 0, 1)
+    take = [(-p, ws) for p, ws in ones]
+    big = (1 << 28) - 1
+    cases = [
+        ([(1, pow2(40)), (1, pow2(15)), (1, pow2(-10)), (-1, pow2(40)), (-1, pow2(15))],
+         Fraction(1, 1024)),
+        ([(0, pow2(127)), (1, pow2(60)), (5, 0x8001), (1, pow2(0)), (0, pow2(-126, True)),
+          (-1, pow2(60)), (3, 0x007F)], Fraction(1)),
+        ([(0, 0xFF7F), (0, 0x8001), (-7, 0x0001), (0, 0x8000), (3, 0x807F)], Fraction(0)),
+        ([(-3, 0x0001), (4, 0x8001), (1, pow2(0))], Fraction(1)),
+        ([ones[0], (0, pow2(127)), ones[1], (0, pow2(127, True)), ones[2], (1, pow2(-1))] + take,
+         Fraction(1)),
+        ([(1, pow2(60)), (1, pow2(0)), (0, pow2(127)), (1, pow2(-1)), (7, 0x8040), (-1, pow2(60)),
+          (-1, pow2(0))], Fraction(1)),
+        ([(9, pow2(30)), (-9, pow2(30)), (0, 0xBF80)], Fraction(0)),
+        ([(1, pow2(127)), (1, pow2(-126)), (-1, pow2(127)), (1, pow2(-126))], Fraction(2) ** -126),
+        ([(3, pow2(-126)), (5, pow2(127)), (-5, pow2(127))], Fraction(0)),
+        ([(1, 0x7F7F), (-1, 0x7F7F), (3, 0x00FF)], 3 * model.bf16_decode(0x00FF).value),
+        ([(3, 0x00FF), (1, 0x7F7F), (-1, 0x7F7F)], Fraction(0)),
+        ([(1, pow2(127)), (1, pow2(67)), (-1, pow2(127))], Fraction(2) ** 67),
+        ([(1, pow2(127)), (1, pow2(66)), (-1, pow2(127))], Fraction(0)),
+        ([(1, pow2(-66)), (1, pow2(-126)), (-1, pow2(-66))], Fraction(2) ** -126),
+        ([(1, pow2(-65)), (1, pow2(-126)), (-1, pow2(-65))], Fraction(0)),
+        ([(1, pow2(-65)), (3, pow2(-126)), (-1, pow2(-65))], Fraction(2) ** -124),
+        ([(big, pow2(127)), (big, pow2(127)), (1 << 27, pow2(127))],
+         Fraction(2 * big + (1 << 27)) * 2 ** 127),
+        ([(-big, pow2(127)), (big, 0xFF00), (big, pow2(-126))], Fraction(-2 * big) * 2 ** 127),
+        ([(big, pow2(-126)), (-big, pow2(-126, True)), (-1, pow2(-126))],
+         Fraction(2 * big - 1) * Fraction(2) ** -126),
+    ]
+    rows, wanted = [], {}
+    for terms, want in cases:
+        for flip in (1, -1):
+            wanted[len(rows)] = flip * want
+            rows.append([(flip * p, ws) for p, ws in terms])
+    if BUILD_R:
+        tiny = Fraction(1, 1 << FRAC_W)
+        for flip in (1, -1):
+            wanted[len(rows)] = flip * tiny * Fraction(2) ** -125
+            rows.append([(flip * tiny, pow2(-126)), (0, pow2(127)), (flip * tiny, pow2(-126))])
+    return rows, wanted
+
+
+@cocotb.test()
+async def test_group_sum_zeros_extremes(dut):
+    """Zero terms of either sign around nonzero ones, scales near 2^127 and 2^-126 in one
+    row, and P = 1, 1, 1, -1, -1 with scales 2^40, 2^15, 2^-10, 2^40, 2^15 at as = 1."""
+    rows, wanted = zero_extreme_rows()
+    bench, job, exact = await run_group_plan(dut, 32, rows, EDGE_ABSMAX, 384 * 3, wanted)
+    assert exact >= 4 * 14, f"only {exact} outputs had an exact float64 sum"
+    seen = read_output(bench, job, 0, 0)
+    assert seen == 0x3A80, f"the case of scales 2^40, 2^15, 2^-10, 2^40, 2^15 gives {seen:#06x}"
+
+
+# RANDOM ROWS AT THE 61ST BIT
+EDGE_DISTANCES = (0, 1, 2, 3, 4, 8, 20, 40, 52, 53, 54, 59, 60, 61, 62, 63, 64, 65, 66, 70, 100, 150)
+TIE_KINDS = ("half", "half_up", "half_down", "quarter", "three_quarters", "one_and_half", "far")
+P_BITS = 34 if BUILD_R else 28  # P_g's significant bits, its fraction bits included
+
+
+def random_product(rng, lead, narrow):
+    """P * ws with its top bit near 2^lead, a random mantissa and either sign on either factor."""
+    bits = rng.randint(1, 10 if narrow else P_BITS)
+    fixed = rng.getrandbits(bits) | (1 << (bits - 1))
+    mantissa = rng.getrandbits(7) if rng.random() < 0.7 else 0
+    exponent = min(127, max(-126, lead - (bits - 1) + FRAC_W))
+    partial = Fraction(fixed if rng.random() < 0.5 else -fixed, 1 << FRAC_W)
+    return partial, (0x8000 if rng.random() < 0.5 else 0) | ((exponent + 127) << 7) | mantissa
+
+
+def tie_term(rng, acc):
+    """A term at the 61st bit of acc: a half unit, just above or below it, a quarter,
+    three quarters, one and a half, or far below, with either sign."""
+    exponent = acc.numerator.bit_length() - acc.denominator.bit_length()
+    if Fraction(2) ** exponent > abs(acc):
+        exponent -= 1
+    unit_exponent = exponent - 60
+    kind = rng.choice(TIE_KINDS)
+    k = rng.randint(3, 27)
+    numerator, scale = {"half": (1, -1), "half_up": ((1 << k) + 1, -k - 1),
+                        "half_down": ((1 << k) - 1, -k - 1), "quarter": (1, -2),
+                        "three_quarters": (3, -2), "one_and_half": (3, -1),
+                        "far": (rng.getrandbits(12) | 1, -rng.randint(4, 90))}[kind]
+    numerator *= rng.choice((1, -1))
+    exponent = unit_exponent + scale
+    move = rng.randint(0, FRAC_W)
+    if not -126 <= exponent + move <= 127:
+        return None
+    return Fraction(numerator, 1 << move), pow2(exponent + move)
+
+
+def random_edge_row(rng, groups):
+    """Products whose running sum fills the 61 bits, a term at its 61st bit, then the
+    same products taken off again, so the rounding errors are what remains. A narrow
+    row keeps every sum within float64 and takes off only some of its products."""
+    most = max(1, min(3, (groups - 2) // 2))
+    for _ in range(50):
+        narrow = rng.random() < 0.25
+        lead = rng.randint(-60, 60)
+        built = [random_product(rng, lead, narrow)]
+        for _ in range(rng.randint(1, most) - 1):
+            distance = rng.choice((0, 1, 2, 3, 4, 8, 20, 30)) if narrow else rng.choice(EDGE_DISTANCES)
+            built.append(random_product(rng, lead - distance, narrow))
+        tie = []
+        acc = model.group_sum([p for p, _ in built], [ws for _, ws in built]).value
+        if not narrow and acc != 0:
+            term = tie_term(rng, acc)
+            if term is None:
+                continue
+            tie = [term]
+        taken = [(-p, ws) for p, ws in built]
+        if narrow:
+            taken = rng.sample(taken, rng.randint(0, len(taken) - 1))
+        elif rng.random() < 0.5:
+            rng.shuffle(taken)
+        terms = built + tie + taken
+        if tie and rng.random() < 0.5:
+            terms.append((-tie[0][0], tie[0][1]))
+        if len(terms) > groups or not fits(terms):
+            continue
+        return spread_zeros(rng, terms, groups)
+    raise AssertionError("no row drawn")
+
+
+def token_terms(terms, tok):
+    """Token tok's P_g are the row's times a signed power of two, so the sums differ by
+    token and round the same way."""
+    return [(p * TOKEN_FACTORS[tok], ws) for p, ws in terms]
+
+
+async def run_edge_jobs(dut, bench, rng, shapes, modes):
+    """Jobs of random edge rows, two at a time in the two slots, each pair under one
+    of the driver modes (gap probability, array pace)."""
+    exact = total = 0
+    for i in range(0, len(shapes), 2):
+        jobs, plans = [], []
+        for j, (n, k, batch) in enumerate(shapes[i:i + 2]):
+            absmax = [random_bf16(rng, -20, 20, positive=True) for _ in range(batch)]
+            job = Job(rng, j, GROUP, batch, n, k, 0x600000 + 0x40000 * j,
+                      64 * ceil_div(2 * n, 64) + 64 * rng.randint(0, 1), absmax=absmax)
+            fill_random(job, rng)
+            groups = len(group_slots(job, 0))
+            plan = {}
+            for r in range(n):
+                terms = random_edge_row(rng, groups)
+                for tok in range(batch):
+                    plan[(tok, r)] = token_terms(terms, tok)
+            place_group_rows(job, plan)
+            jobs.append(job)
+            plans.append(plan)
+        bench.gap_p, bench.array_timing = modes[(i // 2) % len(modes)]
+        bench.status = []
+        bench.commits_sent = 0
+        bench.memory = {}
+        await bench.run_jobs(jobs)
+        assert all(code == 0 for _, code, _ in bench.status), bench.status
+        for job, plan in zip(jobs, plans):
+            exact += check_exact_rows(bench, job, plan)
+        total += check_memory(bench, jobs)
+    dut._log.info("edge outputs checked: %d, against the exact sum: %d", total, exact)
+    assert exact >= total // 10, f"only {exact} of {total} outputs had an exact float64 sum"
+
+
+@cocotb.test()
+async def test_group_sum_random_edges(dut):
+    """Random rows at the 61st bit: ties, near-ties, far terms and zeros, with the
+    products taken off again, over alignment distances 0 to 150."""
+    bench, rng = await start(dut, 33)
+    shapes = [(120, 384 * 3, 2), (90, 384 * 3 + 100, 2)]
+    await run_edge_jobs(dut, bench, rng, shapes, [(0.3, False)])
+
+
+@cocotb.test()
+async def test_group_sum_revisit(dut):
+    """One to five rows per tile, so a row's next groups arrive while its last sum may
+    still be in the adder, with back-to-back bundles, random gaps and the array's pace."""
+    bench, rng = await start(dut, 34, aw_ready_p=1.0, w_ready_p=1.0, commit_delay=(0, 0))
+    shapes = [(1, 384 * 3 + 100, 1), (2, 384 * 3, 1), (1, 384 * 4, 2), (3, 384 * 2 + 300, 2),
+              (5, 384 * 3 + 100, 1), (1, 384 + 128, 3)]
+    await run_edge_jobs(dut, bench, rng, shapes * 2, [(0.0, False), (0.3, False), (0.0, True)])
+
+
+# BUILD R: FRACTION BITS AND 42-BIT PRODUCTS
+def wide_product_rows():
+    """Two 42-bit products at distances 0 to 80, a carry from 61 ones built of P_g with
+    fraction bits, and 34-bit P_g beside the largest and smallest scales."""
+    wide = Fraction((1 << 34) - 1, 1 << FRAC_W)
+    other = Fraction(0x2AAAAAAAB, 1 << FRAC_W)
+    rows, wanted = [], {}
+    for distance in (0, 5, 11, 18, 19, 20, 21, 22, 30, 40, 59, 60, 61, 62, 80):
+        for sign in (1, -1):
+            second = (sign * other, pow2(-distance) | 0x55)
+            rows.append([(wide, 0x3FFF), second, (-wide, 0x3FFF), (-second[0], second[1])])
+            rows.append([(-wide, 0x3FFF), second, (-second[0], second[1]), (wide, 0x3FFF)])
+    low = Fraction((1 << 27) - 1, 1 << FRAC_W)
+    for sign in (1, -1):
+        build = [(sign * wide, pow2(36)), (sign * low, pow2(FRAC_W))]
+        take = [(-p, ws) for p, ws in build]
+        half = (sign * Fraction(1 << 8, 1 << FRAC_W), pow2(0))
+        below = (sign * Fraction((1 << 8) - 1, 1 << FRAC_W), pow2(0))
+        for middle, want in (([half], sign), ([below], 0), ([half, (sign, pow2(0))], sign)):
+            wanted[len(rows)] = Fraction(want)
+            rows.append(build + middle + take)
+        wanted[len(rows)] = Fraction(0)
+        rows.append([(sign * wide, 0x00FF), (sign * wide, 0x7F7F), (-sign * wide, 0x7F7F)])
+        wanted[len(rows)] = sign * wide * model.bf16_decode(0x00FF).value
+        rows.append([(sign * wide, 0x7F7F), (-sign * wide, 0x7F7F), (sign * wide, 0x00FF)])
+    return rows, wanted
+
+
+if BUILD_R:
+    @cocotb.test()
+    async def test_r_group_sum_wide_products(dut):
+        """P_g of 34 significant bits with 9 fraction bits and exact products of up to 42 bits."""
+        rows, wanted = wide_product_rows()
+        widths = [significant_bits(p * model.bf16_decode(ws).value) for terms in rows for p, ws in terms]
+        assert max(widths) == 42, f"the widest product has {max(widths)} significant bits"
+        rng = random.Random(int(os.environ.get("COCOTB_RANDOM_SEED", "7")) + 35)
+        rows = [spread_zeros(rng, t, 7) for t in rows]
+        _, _, exact = await run_group_plan(dut, 35, rows, EDGE_ABSMAX, 384 * 2 + 128, wanted)
+        assert exact >= 4 * 6, f"only {exact} outputs had an exact float64 sum"

@@ -277,14 +277,14 @@ neighbouring units launch and capture on the same tree.
 | `prs_seq` | 30,261 | 4,019 um2 | +256.3 ps, +629.1 ps | +21.9 ps, +4.3 ps | 0 | 3.0 hours | pass |
 | `prs_tbl` | 5,637 | 863 um2 | +301.7 ps, +685.6 ps | +22.4 ps, +16.5 ps | 0 | 51 minutes | pass |
 | `prs_wf` | 20,535 (4 macros) | 14,875 um2 | +265.0 ps, +615.9 ps | +17.7 ps, +11.2 ps | 0 | 3.5 hours | pass |
-| `prs_dec` | 26,259 | 3,470 um2 | +13.7 ps, +543.8 ps | +28.5 ps, +15.7 ps | 0 | 2.1 hours | pass |
+| `prs_dec` | 26,329 | 3,470 um2 | +27.5 ps, +552.6 ps | +17.8 ps, +18.5 ps | 0 | 46 minutes | pass |
 | `prs_dq` | | | | | | | not finished: the first run stopped in clock tree synthesis at the flow's hold buffer limit (worst hold -151.2 ps), and the second, with macro clock pins clustered two within 60 um, passed clock tree synthesis and lost its detailed router to the memory limit |
 | `prs_act`, `prs_lut`, `prs_cor` | | | | | | | not laid out on the shipped RTL |
 
 Every figure is from `make pnr UNIT=<unit>` on the shipped RTL of its unit
-(the sequencer's before the record gate), the sequencer, weight fetch,
-decoder and table builder runs with the flow's default clustering of macro
-clock pins (four within 168 um, since set to two within 60 um),
+(the sequencer's before the record gate), the sequencer, weight fetch and
+table builder runs with the flow's default clustering of macro clock pins
+(four within 168 um, since set to two within 60 um),
 with 10 ps of hold uncertainty and a 20 ps hold margin, and macros counted
 with the instances. The weight fetch run predates a rewrite of the gated
 FIFO's pointer rotation into the same logic. The script `syn/pnr.sh` reads
@@ -295,9 +295,11 @@ arrival times, and hold repair keeps a 20 ps margin (`HOLD_SLACK_MARGIN` in
 `syn/config.mk`) against the shift of short paths by routed wires. With 50 ps
 for hold as well, every output fed straight from a flop needed about 105 ps
 of delay, and repair ran out of buffers on the wider units (earlier runs in
-Synthesis and timing, Layout). The runs shared an eight-core machine with
-another layout run and the test suites (load average about 10 to 15), and
-the flow times are of that machine.
+Synthesis and timing, Layout). The sequencer, weight fetch and table
+builder runs shared an eight-core machine with another layout run and the
+test suites (load average about 10 to 15). The decoder and dequantize runs
+shared it only with unit testbench builds. The flow times are of that
+machine.
 
 ## Known issues
 
