@@ -692,7 +692,7 @@ async def test_commit_gating(dut):
 
 @cocotb.test()
 async def test_error_sign(dut):
-    """Per group sums where bits far below the leading term decide the result, rounding up and down."""
+    """Per group sums where a small term between a large one and its negation decides the result."""
     bench, rng = await start(dut, 7)
     job = Job(rng, 0, GROUP, 1, 8, 384 * 3, 0x40000, 64, absmax=[0x42FE])
     fill_random(job, rng)
