@@ -510,11 +510,11 @@ runs of that tree did not finish.
      - 0
      - 46 minutes
    * - ``prs_dq``
-     - stopped in clock tree synthesis
-     -
-     - -151.2 ps when hold repair stopped
+     - stopped in detailed routing, 29,574 um2 placed
      -
      -
+     - 11,925 after the first pass
+     - 74 minutes
 
 The sequencer and table builder runs shared the machine with another layout
 run and the test suites. The weight fetch run predates a rewrite of the gated
@@ -522,8 +522,20 @@ FIFO's pointer rotation into the same logic. The decoder's worst setup path
 runs from its input buffer's read select into the gearbox queue, the path
 that is also worst in the 96-lane build R synthesis, and clock tree synthesis
 inserted 1,240 hold buffers in it. Its run, with macro clock pins clustered two
-within 60 um, shared the machine only with unit testbench builds. The dequantize run stopped in clock tree
-synthesis when hold repair reached the flow's buffer limit after 9,587
+within 60 um, shared the machine only with unit testbench builds.
+
+The dequantize layout has not finished. On the shipped RTL, alone on the
+machine with three router threads, clock tree synthesis inserted 8,077 hold
+buffers and global routing 496 more, and the detailed router finished its
+initial pass with 11,925 violations after 24 minutes. Its memory grew from
+8.6 GB at the start of detailed routing to a peak of 24.4 GB, and it was
+killed early in its first repair pass. The global router's congestion
+report puts the overflow at the unit's port pins, the 256 bits of
+``prs_act_absmax`` and the 512 of ``prs_dq_w_data`` among them, which the
+flow places close together on one edge of the die (201 of the 216 overflow
+spots lie in a patch 20 um wide and 40 um deep at that edge). Two earlier
+runs were of older RTL. The first stopped in clock tree synthesis when hold
+repair reached the flow's buffer limit after 9,587
 buffers, with 151.2 ps still missing at the data pins of the scale store's
 macros. Those pins are driven straight from the head register of the scale
 beat FIFO, a gated register group, and the macros' clock net was built as a

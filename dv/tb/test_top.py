@@ -1802,8 +1802,9 @@ async def test_target_port_busy(dut):
     """Five-trit batch 1 at K = N = 2,048, 180-cycle latency, RVALID withheld on 10% of cycles.
 
     The target is R beats on at least 90% of job cycles, doorbell to
-    interrupt. The first descriptor and weight reads cost about 366 cycles, so
-    the stalls alone cap the figure near 87.8%. A second job has each ID
+    interrupt. With exactly one cycle in ten withheld the 13,208 beats take
+    about 14,676 cycles, and no beat comes in the 180 cycles of the first
+    read's latency, so no engine passes 88.9%. A second job has each ID
     withheld on 10% of cycles on its own, with beats of different IDs
     interleaved.
     """

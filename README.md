@@ -278,7 +278,7 @@ neighbouring units launch and capture on the same tree.
 | `prs_tbl` | 5,637 | 863 um2 | +301.7 ps, +685.6 ps | +22.4 ps, +16.5 ps | 0 | 51 minutes | pass |
 | `prs_wf` | 20,535 (4 macros) | 14,875 um2 | +265.0 ps, +615.9 ps | +17.7 ps, +11.2 ps | 0 | 3.5 hours | pass |
 | `prs_dec` | 26,329 | 3,470 um2 | +27.5 ps, +552.6 ps | +17.8 ps, +18.5 ps | 0 | 46 minutes | pass |
-| `prs_dq` | | | | | | | not finished: the first run stopped in clock tree synthesis at the flow's hold buffer limit (worst hold -151.2 ps), and the second, with macro clock pins clustered two within 60 um, passed clock tree synthesis and lost its detailed router to the memory limit |
+| `prs_dq` | | 29,574 um2 placed | | | 11,925 after the first pass | 74 minutes, stopped | not finished: clock tree synthesis and global routing passed (8,077 and 496 hold buffers), and the detailed router, with three threads and alone on the machine, was killed at 24.4 GB in its first repair pass |
 | `prs_act`, `prs_lut`, `prs_cor` | | | | | | | not laid out on the shipped RTL |
 
 Every figure is from `make pnr UNIT=<unit>` on the shipped RTL of its unit
@@ -339,13 +339,15 @@ machine.
 - The layout is not signed off (`make pnr`). The sequencer, the weight
   fetch, the decoder and the table builder pass on the shipped RTL (the
   sequencer's before the record gate, see
-  Physical design), the decoder with only +13.7 ps of setup slack at WC. The
-  first dequantize run stopped in clock tree synthesis at the flow's hold
-  buffer limit, 151.2 ps short at the scale store's macro data pins. With
-  macro clock pins clustered two within 60 um the second run repaired hold
-  with 7,316 buffers, but its detailed router (five threads) was killed at
-  about 21.4 GB, beside a CI run, so dequantize needs a run alone with fewer
-  router threads. The
+  Physical design), the decoder with +27.5 ps of setup slack at WC. The
+  dequantize layout does not fit the machine's 24 GB. On the shipped RTL its
+  detailed router, with three threads and nothing else running, grew to
+  24.4 GB and was killed in its first repair pass, with 11,925 violations
+  left after the initial pass. The global router's congestion report puts
+  the overflow at the unit's port pins (`prs_act_absmax`, `prs_dq_w_data`)
+  on one edge of the die. An earlier run, beside a CI run, was killed at
+  about 21.4 GB in the same step, and a run of older RTL stopped in clock
+  tree synthesis at the flow's hold buffer limit. The
   activation unit, array and correction unit have no layout of the shipped
   RTL. The macro inputs of the activation unit need about 50 ps of hold (the
   fakeram7 model's hold time), which took over 11,000 hold buffers with the
