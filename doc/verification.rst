@@ -1583,8 +1583,8 @@ as hit when either build hits it.
    * - ``c_short_tile_end`` (``prs_dec_chk``)
      - a stream ends right after a tile's last beat, before its layout ends,
        and the decoder holds the short error for the next tile
-     - 3 in the decoder unit testbench, top-level runs not counted
-     - 3 in the decoder unit testbench, top-level runs not counted
+     - 6
+     - 6
    * - ``c_act_buffer_full``
      - a quantize read waits for room in the quantize buffer
      - 0 (2,383 and 8,850 at 24 lanes)

@@ -168,22 +168,23 @@ CI time of the test command, as measured:
 
 | Run | Tree | Time |
 |---|---|---|
-| clean-clone `.ci/run`, eight cores, beside one layout run using five threads | the shipped RTL, with the random job queue and the unbounded decoder proofs | 1,852 s (30.9 minutes), passed |
+| clean-clone `.ci/run`, eight cores, beside a gate-level synthesis and Icarus run | the shipped RTL | 718 s (12.0 minutes), passed |
+| clean-clone `.ci/run`, eight cores, beside one layout run using five threads | before the decoder's short-stream change and the 61-bit per-group sum, with the random job queue and the unbounded decoder proofs | 1,852 s (30.9 minutes), passed |
 | clean-clone `.ci/run`, eight cores, beside one synthesis run | before the record gate, the random job queue and the wider proofs | 1,200 s (20.0 minutes), passed |
 | clean-clone `.ci/run` under `taskset -c 0,1`, two cores, beside two layout runs on the other six | with the top-level models built without `--public-flat-rw`, before the decoder's `prs_gated_fifo` buffers | 4,536 s (75.6 minutes), passed |
 | CI's own clean-clone `.ci/run`, eight cores | before the decoder's registered room test and the -O1 unit builds | 1,745 s (29.1 minutes) |
 | clean-clone `.ci/run` under `taskset -c 0,1`, two cores of a shared machine | the same | 7,735 s (129 minutes) |
 
-The run of the shipped tree took 30.9 minutes on eight cores shared with a
-layout run, just over the half-hour aim, and gave 81 passed and 5 known
-issues on the 96-lane build D suite, 28 of 35 planted test bugs killed and
-the other seven as the table expects, and coverage of 99.3 % of lines and
-96.2 % of branches in build D and 98.2 % and 96.9 % in build R at 96 lanes.
-The two-core time was measured only on an older tree (75.6 minutes). The
-shipped tree adds the random job queue on four models, six decoder proof
-stages and five weight fetch proofs, about 10 minutes of work on two cores
-by their run times here, so its two-core time is not known to meet the
-90-minute aim.
+The run of the shipped tree took 12.0 minutes on eight cores, with a cold
+compiler cache, and gave 84 passed and 5 known issues on the 96-lane build D
+suite, 43 passed on build R at 96 lanes, 29 and 9 passed on builds D and R
+at 24 lanes, 27 of 34 planted test bugs killed and the other seven as the
+table expects, and coverage of 99.4 % of lines and 96.2 % of branches in
+build D and 98.3 % and 96.9 % in build R at 96 lanes. The two-core time was
+measured only on an older tree (75.6 minutes). Later trees add the random
+job queue on four models, six decoder proof stages and five weight fetch
+proofs, about 10 minutes of work on two cores by their run times here, so
+the shipped tree's two-core time is not known to meet the 90-minute aim.
 The older runs are kept to show where the time went. Of the 129-minute run's
 15,470 core-seconds, about 4,700 were the top-level tests' simulation (3,284
 of them on the 96-lane build D model with coverage counters) and about 780
@@ -227,11 +228,11 @@ trees.
 | Batch 8 against batch 1, three-of-four, per-row scales, K = N = 2,048, one job of each, weight reads at 180 cycles, data port at 2, no withheld cycles | at most 1.15 times the cycles per token, same weight beats | 0.966, 10,992 weight beats in each | `make test` (`test_target_batch8`) |
 | Idle array cycles at a packing change, counted as array cycles without a lane row between the last lane row of one job and the first of the next, with the jobs queued back to back. Seven jobs (two-bit, five-trit, three-of-four, two-bit, three-of-four, five-trit, two-bit) give every ordered pair, per-row scales, K = N = 2,048, batch 1, weight reads at 180 cycles, data port at 2, no withheld cycles | at most 64 | 20 (three-of-four to two-bit and to five-trit) | `make test` (`test_target_packing_change`) |
 | Full-size synthesis, LANES = 96, build D, ASAP7 WC, 575 MHz, RTL before the record gate | no negative setup slack | +48.5 ps, 443,420 instances, 29 SRAM macros | `make synth` |
-| Synthesis of the layout configuration, LANES = 24, build D, RTL before the record gate | no negative setup slack | +249.2 ps, 205,288 instances, 29 SRAM macros | `make synth LANES=24` |
+| Synthesis of the layout configuration, LANES = 24, build D, shipped RTL | no negative setup slack | +271.1 ps, 200,539 instances, 29 SRAM macros | `make synth LANES=24` |
 | Full-size synthesis, LANES = 96, build R, ASAP7 WC, 575 MHz, RTL before the record gate | no negative setup slack | +251.1 ps, 525,380 instances, 34 SRAM macros | `make synth BUILD_R=1` |
 | Synthesis of the layout configuration, LANES = 24, build R, RTL before the record gate | no negative setup slack | +174.2 ps, 273,016 instances, 34 SRAM macros | `make synth LANES=24 BUILD_R=1` |
 | Largest unit of the 24-lane engine | at most about 60,000 cells, to be laid out alone | 55,149 (array, build R), 53,632 (correction unit, build R), 50,985 (array, build D), unit runs on the tree with `prs_ram_sp_keep` | `make synth UNIT=lut LANES=24 BUILD_R=1`, `make synth UNIT=cor LANES=24 BUILD_R=1`, `make synth UNIT=lut LANES=24` |
-| Gate-level jobs and resets, 24-lane netlist | pass | all four tests pass (95 s, 234 s, 163 s and 35 s on the 205,288-instance netlist of the RTL before the record gate) | `make gate` |
+| Gate-level jobs and resets, 24-lane netlist | pass | all four tests pass on the 200,539-instance netlist of the shipped RTL | `make gate` |
 | Layout, every unit at LANES = 24 | every net routed, no DRC, no negative setup or hold slack at WC and BC | not met, see Physical design | `make pnr` |
 
 No engine can reach the weight port target under these stalls, as Known
@@ -250,14 +251,21 @@ and have no target:
   withheld cycles, leaves the array idle on 8.1 % of the cycles from its
   first lane row to its last (`test_group_k_32768_array_idle`).
 
-All four syntheses and the gate-level netlist are of the RTL before the
-record gate, the one comparator in `prs_seq_done` that holds a job's row
-block commits until the previous job's record is acknowledged (design
-review row CR-36). Every other line of RTL is as shipped. The 96-lane build D run and both
-24-lane runs are worst on the activation fetch's head flag into the absmax
-address (+48.5 ps at 96 lanes). The 96-lane build R run is worst from the
-decoder's input buffer into the gearbox queue (+251.1 ps). Hold is printed
-but not judged by `make synth`, and layout signs it off.
+The 24-lane build D synthesis and the gate-level netlist are of the shipped
+RTL, and the synthesis is worst from the decoder's input buffer into the
+gearbox queue (+271.1 ps). The other three syntheses are of older RTL: before
+the record gate (the one comparator in `prs_seq_done` that holds a job's row
+block commits until the previous job's record is acknowledged, design review
+row CR-36), the decoder's handling of a stream cut at a tile's end (CR-37)
+and the 61-bit per-group sum in dequantize (CR-38). On them the 96-lane
+build D run and the 24-lane build R run are worst on the activation fetch's
+head flag into the absmax address (+48.5 ps at 96 lanes), and the 96-lane
+build R run from the decoder's input buffer into the gearbox queue
+(+251.1 ps). Dequantize alone on the shipped RTL gives 34,925 cells at
++327.2 ps at 24 lanes and 70,241 cells at +328.3 ps at 96 lanes, both in
+build R (`make synth UNIT=dq LANES=24 BUILD_R=1`, `make synth UNIT=dq
+BUILD_R=1`). Hold is printed but not judged by `make synth`, and layout
+signs it off.
 
 ## Physical design
 
