@@ -92,26 +92,32 @@ The whole engine, measured by ``make synth``:
      - Flops
      - Macros
      - Setup slack WC, BC
-   * - LANES = 96, build D
+   * - LANES = 24, build D
      - shipped RTL
+     - 200,539
+     - 53,144
+     - 29
+     - +271.1 ps, +684.6 ps
+   * - LANES = 96, build D
+     - before the changes of design review rows CR-36 to CR-38
      - 443,420
      - 131,225
      - 29
      - +48.5 ps, +694.5 ps
    * - LANES = 24, build D
-     - shipped RTL
+     - before the changes of design review rows CR-36 to CR-38
      - 205,288
      - 54,790
      - 29
      - +249.2 ps, +705.6 ps
    * - LANES = 24, build R
-     - shipped RTL
+     - before the changes of design review rows CR-36 to CR-38
      - 273,016
      - 70,565
      - 34
      - +174.2 ps, +682.0 ps
    * - LANES = 96, build R
-     - shipped RTL
+     - before the changes of design review rows CR-36 to CR-38
      - 525,380
      - 154,793
      - 34
