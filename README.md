@@ -353,9 +353,9 @@ machine.
   24.4 GB and was killed in its first repair pass, with 11,925 violations
   left after the initial pass. The global router's congestion report puts
   the overflow at the unit's port pins (`prs_act_absmax`, `prs_dq_w_data`)
-  on one edge of the die. An earlier run, beside a CI run, was killed at
-  about 21.4 GB in the same step, and a run of older RTL stopped in clock
-  tree synthesis at the flow's hold buffer limit. The
+  on one edge of the die. Two runs of older RTL stopped too, one killed at
+  about 21.4 GB in the same step beside a CI run, and one in clock tree
+  synthesis at the flow's hold buffer limit. The
   activation unit, array and correction unit have no layout of the shipped
   RTL. The macro inputs of the activation unit need about 50 ps of hold (the
   fakeram7 model's hold time), which took over 11,000 hold buffers with the
