@@ -98,6 +98,12 @@ The whole engine, measured by ``make synth``:
      - 53,144
      - 29
      - +271.1 ps, +684.6 ps
+   * - LANES = 96, build R
+     - shipped RTL
+     - 490,658
+     - 141,631
+     - 34
+     - +279.5 ps, +682.0 ps
    * - LANES = 96, build D
      - before the changes of design review rows CR-36 to CR-38
      - 443,420
