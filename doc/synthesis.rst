@@ -104,6 +104,12 @@ The whole engine, measured by ``make synth``:
      - 141,631
      - 34
      - +279.5 ps, +682.0 ps
+   * - LANES = 24, build R
+     - shipped RTL
+     - 261,961
+     - 66,983
+     - 34
+     - +213.9 ps, +684.6 ps
    * - LANES = 96, build D
      - before the changes of design review rows CR-36 to CR-38
      - 443,420

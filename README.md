@@ -230,7 +230,7 @@ trees.
 | Full-size synthesis, LANES = 96, build D, ASAP7 WC, 575 MHz, RTL before the record gate | no negative setup slack | +48.5 ps, 443,420 instances, 29 SRAM macros | `make synth` |
 | Synthesis of the layout configuration, LANES = 24, build D, shipped RTL | no negative setup slack | +271.1 ps, 200,539 instances, 29 SRAM macros | `make synth LANES=24` |
 | Full-size synthesis, LANES = 96, build R, ASAP7 WC, 575 MHz, shipped RTL | no negative setup slack | +279.5 ps, 490,658 instances, 34 SRAM macros | `make synth BUILD_R=1` |
-| Synthesis of the layout configuration, LANES = 24, build R, RTL before the record gate | no negative setup slack | +174.2 ps, 273,016 instances, 34 SRAM macros | `make synth LANES=24 BUILD_R=1` |
+| Synthesis of the layout configuration, LANES = 24, build R, shipped RTL | no negative setup slack | +213.9 ps, 261,961 instances, 34 SRAM macros | `make synth LANES=24 BUILD_R=1` |
 | Largest unit of the 24-lane engine | at most about 60,000 cells, to be laid out alone | 55,149 (array, build R), 53,632 (correction unit, build R), 50,985 (array, build D), unit runs on the tree with `prs_ram_sp_keep` | `make synth UNIT=lut LANES=24 BUILD_R=1`, `make synth UNIT=cor LANES=24 BUILD_R=1`, `make synth UNIT=lut LANES=24` |
 | Gate-level jobs and resets, 24-lane netlist | pass | all four tests pass on the 200,539-instance netlist of the shipped RTL | `make gate` |
 | Layout, every unit at LANES = 24 | every net routed, no DRC, no negative setup or hold slack at WC and BC | not met, see Physical design | `make pnr` |
@@ -251,16 +251,17 @@ and have no target:
   withheld cycles, leaves the array idle on 8.1 % of the cycles from its
   first lane row to its last (`test_group_k_32768_array_idle`).
 
-The 96-lane build R and 24-lane build D syntheses and the gate-level
-netlist are of the shipped RTL, and both syntheses are worst from the
-decoder's input buffer into the gearbox queue (+279.5 ps and +271.1 ps). The
-other two syntheses are of older RTL: before the record gate (the one
-comparator in `prs_seq_done` that holds a job's row block commits until the
-previous job's record is acknowledged, design review row CR-36), the
-decoder's handling of a stream cut at a tile's end (CR-37) and the 61-bit
-per-group sum in dequantize (CR-38). On them the 96-lane build D run and the
-24-lane build R run are worst on the activation fetch's head flag into the
-absmax address (+48.5 ps at 96 lanes). Dequantize alone on the shipped RTL gives 34,925 cells at
+The 96-lane build R and both 24-lane syntheses and the gate-level netlist
+are of the shipped RTL. The 96-lane build R and 24-lane build D runs are
+worst from the decoder's input buffer into the gearbox queue (+279.5 ps and
++271.1 ps), and the 24-lane build R run from the decoder's sub-beat end flag
+into its group count (+213.9 ps). The 96-lane build D synthesis is of older
+RTL, before the record gate (the one comparator in `prs_seq_done` that holds
+a job's row block commits until the previous job's record is acknowledged,
+design review row CR-36), the decoder's handling of a stream cut at a tile's
+end (CR-37) and the 61-bit per-group sum in dequantize (CR-38), and is worst
+on the activation fetch's head flag into the absmax address (+48.5 ps).
+Dequantize alone on the shipped RTL gives 34,925 cells at
 +327.2 ps at 24 lanes and 70,241 cells at +328.3 ps at 96 lanes, both in
 build R (`make synth UNIT=dq LANES=24 BUILD_R=1`, `make synth UNIT=dq
 BUILD_R=1`). Hold is printed but not judged by `make synth`, and layout
