@@ -98,6 +98,12 @@ The whole engine, measured by ``make synth``:
      - 53,144
      - 29
      - +271.1 ps, +684.6 ps
+   * - LANES = 96, build D
+     - shipped RTL
+     - 426,302
+     - 126,580
+     - 29
+     - +115.4 ps, +686.4 ps
    * - LANES = 96, build R
      - shipped RTL
      - 490,658

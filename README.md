@@ -169,6 +169,7 @@ CI time of the test command, as measured:
 | Run | Tree | Time |
 |---|---|---|
 | clean-clone `.ci/run`, eight cores, beside a gate-level synthesis and Icarus run | the shipped RTL | 718 s (12.0 minutes), passed |
+| clean-clone `.ci/run` under `taskset -c 0,1`, two cores, beside synthesis runs on the other six | the shipped RTL | 2,534 s (42.2 minutes), passed |
 | clean-clone `.ci/run`, eight cores, beside one layout run using five threads | before the decoder's short-stream change and the 61-bit per-group sum, with the random job queue and the unbounded decoder proofs | 1,852 s (30.9 minutes), passed |
 | clean-clone `.ci/run`, eight cores, beside one synthesis run | before the record gate, the random job queue and the wider proofs | 1,200 s (20.0 minutes), passed |
 | clean-clone `.ci/run` under `taskset -c 0,1`, two cores, beside two layout runs on the other six | with the top-level models built without `--public-flat-rw`, before the decoder's `prs_gated_fifo` buffers | 4,536 s (75.6 minutes), passed |
@@ -180,11 +181,8 @@ compiler cache, and gave 84 passed and 5 known issues on the 96-lane build D
 suite, 43 passed on build R at 96 lanes, 29 and 9 passed on builds D and R
 at 24 lanes, 27 of 34 planted test bugs killed and the other seven as the
 table expects, and coverage of 99.4 % of lines and 96.2 % of branches in
-build D and 98.3 % and 96.9 % in build R at 96 lanes. The two-core time was
-measured only on an older tree (75.6 minutes). Later trees add the random
-job queue on four models, six decoder proof stages and five weight fetch
-proofs, about 10 minutes of work on two cores by their run times here, so
-the shipped tree's two-core time is not known to meet the 90-minute aim.
+build D and 98.3 % and 96.9 % in build R at 96 lanes. On two cores the same
+tree took 42.2 minutes with the same results, within the 90-minute aim.
 The older runs are kept to show where the time went. Of the 129-minute run's
 15,470 core-seconds, about 4,700 were the top-level tests' simulation (3,284
 of them on the 96-lane build D model with coverage counters) and about 780
@@ -227,7 +225,7 @@ trees.
 | Array use, three-of-four, per-row scales, K = N = 2,048, batch 1, weight reads at 180 cycles, data port at 2, no withheld cycles | at least 86 of 96 lookups per cycle | 92.1 | `make test` (`test_target_array_use`) |
 | Batch 8 against batch 1, three-of-four, per-row scales, K = N = 2,048, one job of each, weight reads at 180 cycles, data port at 2, no withheld cycles | at most 1.15 times the cycles per token, same weight beats | 0.966, 10,992 weight beats in each | `make test` (`test_target_batch8`) |
 | Idle array cycles at a packing change, counted as array cycles without a lane row between the last lane row of one job and the first of the next, with the jobs queued back to back. Seven jobs (two-bit, five-trit, three-of-four, two-bit, three-of-four, five-trit, two-bit) give every ordered pair, per-row scales, K = N = 2,048, batch 1, weight reads at 180 cycles, data port at 2, no withheld cycles | at most 64 | 20 (three-of-four to two-bit and to five-trit) | `make test` (`test_target_packing_change`) |
-| Full-size synthesis, LANES = 96, build D, ASAP7 WC, 575 MHz, RTL before the record gate | no negative setup slack | +48.5 ps, 443,420 instances, 29 SRAM macros | `make synth` |
+| Full-size synthesis, LANES = 96, build D, ASAP7 WC, 575 MHz, shipped RTL | no negative setup slack | +115.4 ps, 426,302 instances, 29 SRAM macros | `make synth` |
 | Synthesis of the layout configuration, LANES = 24, build D, shipped RTL | no negative setup slack | +271.1 ps, 200,539 instances, 29 SRAM macros | `make synth LANES=24` |
 | Full-size synthesis, LANES = 96, build R, ASAP7 WC, 575 MHz, shipped RTL | no negative setup slack | +279.5 ps, 490,658 instances, 34 SRAM macros | `make synth BUILD_R=1` |
 | Synthesis of the layout configuration, LANES = 24, build R, shipped RTL | no negative setup slack | +213.9 ps, 261,961 instances, 34 SRAM macros | `make synth LANES=24 BUILD_R=1` |
@@ -251,17 +249,12 @@ and have no target:
   withheld cycles, leaves the array idle on 8.1 % of the cycles from its
   first lane row to its last (`test_group_k_32768_array_idle`).
 
-The 96-lane build R and both 24-lane syntheses and the gate-level netlist
-are of the shipped RTL. The 96-lane build R and 24-lane build D runs are
-worst from the decoder's input buffer into the gearbox queue (+279.5 ps and
+All four syntheses and the gate-level netlist are of the shipped RTL. The
+96-lane build D run is worst on the activation fetch's head flag into the
+absmax address (+115.4 ps), the 96-lane build R and 24-lane build D runs
+from the decoder's input buffer into the gearbox queue (+279.5 ps and
 +271.1 ps), and the 24-lane build R run from the decoder's sub-beat end flag
-into its group count (+213.9 ps). The 96-lane build D synthesis is of older
-RTL, before the record gate (the one comparator in `prs_seq_done` that holds
-a job's row block commits until the previous job's record is acknowledged,
-design review row CR-36), the decoder's handling of a stream cut at a tile's
-end (CR-37) and the 61-bit per-group sum in dequantize (CR-38), and is worst
-on the activation fetch's head flag into the absmax address (+48.5 ps).
-Dequantize alone on the shipped RTL gives 34,925 cells at
+into its group count (+213.9 ps). Dequantize alone on the shipped RTL gives 34,925 cells at
 +327.2 ps at 24 lanes and 70,241 cells at +328.3 ps at 96 lanes, both in
 build R (`make synth UNIT=dq LANES=24 BUILD_R=1`, `make synth UNIT=dq
 BUILD_R=1`). Hold is printed but not judged by `make synth`, and layout
