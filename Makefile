@@ -119,8 +119,8 @@ L24_TESTS := test_gemv_two_bit_2048 test_k_range test_n_range test_five_trit tes
   test_registers test_error_ring_access test_error_descriptor_field test_reset_drain_sweep \
   test_quantize_buffer_full test_error_abort_full_buffers_paced test_scratchpad_odd_sweep \
   test_error_abort_full_buffers test_random_jobs test_error_record_write_job_behind \
-  test_error_write_holds_next_block test_error_short_at_block_end test_scale_per_group_small_term \
-  test_scale_per_group_wide_random
+  test_error_write_holds_next_block test_error_short_at_block_end test_error_short_cut_sweep \
+  test_scale_per_group_small_term test_scale_per_group_wide_random
 
 # Build R runs its own tests and a main-path subset of build D's on the
 # 96-lane model, so CI keeps to its time budget. make test-top-full runs every
@@ -128,15 +128,16 @@ L24_TESTS := test_gemv_two_bit_2048 test_k_range test_n_range test_five_trit tes
 R96_TESTS := $(shell sed -n 's/^async def \(test_[a-z0-9_]*\)(dut).*/\1/p' dv/tb/test_build_r.py) \
   test_gemv_two_bit_2048 test_k_range test_three_of_four test_scale_per_group test_batch \
   test_error_illegal_code test_reset_mid_job test_registers test_random_jobs \
-  test_error_record_write_job_behind test_error_short_at_block_end test_scale_per_group_small_term \
-  test_scale_per_group_wide_random
+  test_error_record_write_job_behind test_error_short_at_block_end test_error_short_cut_sweep \
+  test_scale_per_group_small_term test_scale_per_group_wide_random
 
 # Build R at 24 lanes in CI: the main path, residuals in the padded tail, a
-# residual error, a failed record with a job behind it, a stream cut at a row
-# block's end, the per-group sums, one reset and the random job queue
+# residual error, a failed record with a job behind it, streams cut at tile
+# and row block ends, the per-group sums, one reset and the random job queue
 R24_TESTS := test_r_packings test_r_tail_index test_r_error_index test_r_reset_mid_job \
   test_random_jobs test_error_record_write_job_behind test_error_short_at_block_end \
-  test_scale_per_group_small_term test_scale_per_group_wide_random
+  test_error_short_cut_sweep test_scale_per_group_small_term test_scale_per_group_wide_random \
+  test_r_scale_per_group_wide
 
 TOP_MODELS := model-r0-l96 model-r0-l24 model-r1-l96 model-r1-l24
 .PHONY: test-models $(TOP_MODELS)

@@ -582,8 +582,8 @@ use the same columns.
      - The last beat is taken as usual and the short stream is reported at
        its first missing beat, once that beat's tile is current (interface
        specification, "Errors").
-     - ``test_error_short_at_block_end`` (top level, every model in CI),
-       the ``short_tile_end`` case of the decoder unit testbench, and the
+     - ``test_error_short_at_block_end`` and ``test_error_short_cut_sweep``
+       (top level, every model in CI), the ``short_tile_end`` case of the decoder unit testbench, and the
        decoder checker's short-stream assertions with ``c_short_tile_end``
    * - CR-38
      - Per row and group, terms 2^40, 2^15, 2^-10, -2^40 and -2^15 gave
@@ -597,5 +597,6 @@ use the same columns.
        "Dequantization").
      - ``test_scale_per_group_small_term`` and
        ``test_scale_per_group_wide_random`` (top level, every model in CI),
+       ``test_r_scale_per_group_wide`` (top level, build R models in CI),
        the model's self-tests in ``dv/model``, and the dequantize unit
        testbench

@@ -122,7 +122,12 @@ Test plan
        (``test_error_short_at_block_end``, cut after row block 0 of a one-slice
        job, whose outputs must be written and answered before the 0x22
        record, after the first tile of a row block, and after the last tile
-       of row block 0 in a three-slice job), every descriptor code
+       of row block 0 in a three-slice job), ``test_error_short_cut_sweep``
+       (18 fixed jobs over every packing and scale mode, batch 1 to 8 and
+       one to three row blocks and slices, cut at a row block's end, at a
+       tile's end inside a row block, one beat into a tile's scale, offset,
+       residual or weight part, and inside the last tile, the written row
+       blocks derived from the layout), every descriptor code
        (``test_error_fields_a`` to ``_c``) with values just past each limit,
        values whose set bits lie above a narrower field (BATCH 0x11, N
        0x8000_0001, K 0x0001_0080), reserved fields with only bit 0, bit 31
@@ -164,7 +169,11 @@ Test plan
      - ``test_build_r.py``: offsets and residuals in every scale mode and
        packing, packed tiles, residuals in the padded tail, duplicate
        residuals, E4M3 corners, batch 1, 4 and 8, per-group cancellation and
-       double rounding, flags clear against build D, errors 0x25 and 0x26
+       double rounding, per-group sums with scales over 2^-60 to 2^60 on
+       rows whose float64 sum of every term is exact, with each set of
+       AFFINE and RESIDUALS at batch 1 and 3 (``test_r_scale_per_group_wide``,
+       outputs equal to the rounded exact sum from an independent decode),
+       flags clear against build D, errors 0x25 and 0x26
        and their rank, reset mid-job, and the accumulator worst case at
        K = 32,768. The range ends run with offsets and residuals on.
        ``test_r_n_one`` (N = 1 in batch 1, 4 and 8) and ``test_r_k_16448``

@@ -1,6 +1,7 @@
 from fractions import Fraction
 
 import cocotb
+import ml_dtypes
 import numpy as np
 from cocotb.triggers import ClockCycles
 
@@ -11,7 +12,8 @@ from prs_model import numerics as nm
 from prs_model import packing as pk
 from prs_model import reference as rf
 from prs_model import stream as st
-from test_top import RING_BASE, RING_SLOTS, abort_then_resume, expect_codes, full_job, resume_and_check
+from test_top import (RING_BASE, RING_SLOTS, abort_then_resume, bf16_of, expect_codes, float64_exact, full_job,
+                      resume_and_check, set_trit)
 
 AFFINE = jb.FLAG_IRQ | jb.FLAG_AFFINE
 RESIDUALS = jb.FLAG_IRQ | jb.FLAG_RESIDUALS
@@ -596,3 +598,323 @@ async def test_r_worst_accumulator(dut):
             act = outcome.quant[t].scale
             want = nm.to_bf16(nm.rne_num(nm.mul(nm.rne_num(nm.num(sign * exact)), nm.num(act))))
             assert (outcome.blocks[0].outputs[t] == want).all(), "model row sum is not the worst case"
+
+
+# PER-GROUP SUMS OVER WIDE SCALES
+
+WIDE_R_TAPS = (1, 8, 44, 100)  # elements of each group with a nonzero q, +-127 at the first
+WIDE_R_EXPONENTS = (-60, 60)
+FLOAT64_BITS = 53
+UNITS = 1 << nm.FIXED_FRAC
+E4M3_SMALL = bd.E4M3_NONEMPTY[(bd.E4M3_NONEMPTY & 0x7F) < 0x30]  # below 0.5, subnormals included
+
+
+def wide_r_token(rng, k):
+    """+-127 at the first tap of every group and small integers at the others, so q = x."""
+    values = [int(rng.choice([-127, 127]))]
+    for _ in WIDE_R_TAPS[1:]:
+        magnitude = 1 << int(rng.integers(0, 7)) if rng.random() < 0.5 else int(rng.integers(1, 128))
+        values.append(magnitude if rng.random() < 0.5 else -magnitude)
+    token = np.zeros(k, dtype=np.uint16)
+    for base in range(0, k, st.SCALE_GROUP):
+        for tap, value in zip(WIDE_R_TAPS, values):
+            if base + tap < k:
+                token[base + tap] = bf16_of(value)
+    return token, values
+
+
+def wide_r_scale(rng, exponent, mantissa=None):
+    if mantissa is None:
+        mantissa = 0 if rng.random() < 0.3 else int(rng.integers(0, 128))
+    return int(rng.integers(0, 2)) << 15 | (exponent + 127) << 7 | mantissa
+
+
+def low_bit(value):
+    return (value & -value).bit_length() - 1
+
+
+class WideRow:
+    """Tap trits, scales, offsets and residuals of one row, by group.
+
+    Residuals sit on taps, at most four a slice. A group without taps has
+    offset 0, so its partial is 0 whatever its scale.
+    """
+
+    def __init__(self, rng, widths, flags, tap_values):
+        self.rng = rng
+        self.widths = widths
+        self.affine = bool(flags & jb.FLAG_AFFINE)
+        self.with_residuals = bool(flags & jb.FLAG_RESIDUALS)
+        self.tap_values = np.asarray(tap_values, dtype=np.int64)
+        groups = len(widths)
+        self.taps = np.zeros((groups, len(WIDE_R_TAPS)), dtype=np.int64)
+        self.scales = np.array([wide_r_scale(rng, int(rng.integers(WIDE_R_EXPONENTS[0], WIDE_R_EXPONENTS[1] + 1)))
+                                for _ in range(groups)], dtype=np.uint16)
+        self.offsets = np.zeros(groups, dtype=np.int64)
+        self.residuals = [[] for _ in range(groups)]  # (tap, E4M3 byte)
+
+    def present(self, c):
+        return [i for i, tap in enumerate(WIDE_R_TAPS) if tap < self.widths[c]]
+
+    def room(self, c, exclude=None):
+        """Residual entries left in the slice of group c."""
+        first = 3 * (c // 3)
+        used = sum(len(self.residuals[g]) for g in range(first, min(first + 3, len(self.widths))) if g != exclude)
+        return st.RESIDUAL_ENTRIES - used
+
+    def fill(self, c, single=False):
+        present = self.present(c)
+        self.taps[c] = 0
+        if single:
+            self.taps[c, int(self.rng.choice(present))] = self.rng.choice([-1, 1])
+        while not self.taps[c].any():
+            self.taps[c, present] = self.rng.integers(-1, 2, size=len(present))
+        if self.affine:
+            self.offsets[c] = self.rng.integers(-128, 128)
+            pick = self.rng.random()
+            if pick < 0.25:
+                self.offsets[c] = (0, -128, 127)[int(pick * 12)]
+        self.residuals[c] = []
+        if self.with_residuals:
+            count = min(int(self.rng.integers(0, 2 if single else 3)), self.room(c))
+            for _ in range(count):
+                pool = E4M3_SMALL if self.rng.random() < 0.6 else bd.E4M3_NONEMPTY
+                self.residuals[c].append((int(self.rng.choice(present)), int(self.rng.choice(pool))))
+
+    def cancel(self, source, target):
+        """Give a later group the term of an earlier one with the opposite sign, by its contents or by its scale."""
+        fits = self.room(target, exclude=target) >= len(self.residuals[source])
+        if self.present(source) != self.present(target) or not fits:
+            return False
+        self.taps[target], self.offsets[target], self.scales[target] = \
+            self.taps[source], self.offsets[source], self.scales[source]
+        self.residuals[target] = list(self.residuals[source])
+        if self.offsets[source] != -128 and self.rng.random() < 0.5:
+            self.taps[target] = -self.taps[source]
+            self.offsets[target] = -self.offsets[source]
+            self.residuals[target] = [(tap, byte ^ 0x80) for tap, byte in self.residuals[source]]
+        else:
+            self.scales[target] ^= 0x8000
+        return True
+
+    def partials(self, c):
+        """P_g of group c for every token, in units of 2^-9."""
+        weights = np.zeros(len(WIDE_R_TAPS), dtype=np.int64)
+        for i in self.present(c):
+            weights[i] = UNITS * self.taps[c, i] + (self.offsets[c] << (nm.FIXED_FRAC - nm.OFFSET_FRAC))
+        for tap, byte in self.residuals[c]:
+            weights[tap] += nm.e4m3_fixed(byte)
+        return self.tap_values @ weights
+
+    def terms(self):
+        """Terms P_g * ws_g of every token in ascending K, as Fractions."""
+        partials = np.array([self.partials(c) for c in range(len(self.widths))]).T
+        return [[Fraction(int(p), UNITS) * nm.bf16_value(int(s)).value for p, s in zip(row, self.scales)]
+                for row in partials]
+
+    def bit_range(self, c):
+        """Highest and lowest set bit of P_g over the tokens, 2^-9 units as bit 0."""
+        values = [abs(int(p)) for p in self.partials(c) if p]
+        if not values:
+            return None
+        return max(v.bit_length() - 1 for v in values), min(low_bit(v) for v in values)
+
+    def small_term(self, chosen):
+        """Three terms at falling exponents, then the two larger cancelled, so only the smallest is left.
+
+        The three terms span 45 to 53 bits from the largest term's highest
+        bit to the smallest term's lowest, past the 48 bits of an FP32 pair
+        and, as far as the carries allow, inside float64.
+        """
+        rng = self.rng
+        for c in chosen[:3]:
+            self.fill(c, single=True)
+        order = rng.permutation(3)
+        large, small = chosen[int(np.flatnonzero(order == 0)[0])], chosen[int(np.flatnonzero(order == 2)[0])]
+        high, low = self.bit_range(large), self.bit_range(small)
+        if high is None or low is None:
+            return False
+        mantissas = {c: 0 if rng.random() < 0.3 else int(rng.integers(0, 128)) for c in chosen[:3]}
+        width = int(rng.integers(45, FLOAT64_BITS + 1))
+        drop = width - 1 - (high[0] + 1) + (low[1] + low_bit(0x80 | mantissas[small]) - 7)
+        if drop < 3 or drop > WIDE_R_EXPONENTS[1] - WIDE_R_EXPONENTS[0]:
+            return False
+        step = int(rng.integers(1, drop))
+        top = int(rng.integers(WIDE_R_EXPONENTS[0] + drop, WIDE_R_EXPONENTS[1] + 1))
+        exponents = [top, top - step, top - drop]
+        for c, level in zip(chosen[:3], order):
+            self.scales[c] = wide_r_scale(rng, exponents[level], mantissas[c])
+        larger = [chosen[int(np.flatnonzero(order == level)[0])] for level in (0, 1)]
+        return all(self.cancel(source, target) for source, target in zip(rng.permutation(larger), chosen[3:]))
+
+    def window(self, eligible):
+        """Up to six groups with exponents inside a random window.
+
+        Each group after the first cancels an earlier one with probability 0.6.
+        """
+        rng = self.rng
+        active = np.sort(rng.choice(eligible, size=int(rng.integers(1, min(len(eligible), 6) + 1)), replace=False))
+        span = int(rng.integers(8, 49))
+        low = int(rng.integers(WIDE_R_EXPONENTS[0], WIDE_R_EXPONENTS[1] - span + 1))
+        for c in active:
+            self.fill(c)
+            self.scales[c] = wide_r_scale(rng, int(rng.integers(low, low + span + 1)))
+        for position in range(1, len(active)):
+            if rng.random() < 0.6:
+                self.cancel(active[int(rng.integers(0, position))], active[position])
+        return True
+
+    def entries(self, k):
+        """Residual entries (slices, 4, 2): the taps' residuals, then empty, zero-q and tail entries."""
+        rng = self.rng
+        slices = st.ceil_div(k, st.SLICE_K)
+        out = np.zeros((slices, st.RESIDUAL_ENTRIES, 2), dtype=np.int64)
+        for s in range(slices):
+            kw = min(st.SLICE_K, k - st.SLICE_K * s)
+            used = [(st.SCALE_GROUP * c + WIDE_R_TAPS[tap] - st.SLICE_K * s, byte)
+                    for c in range(3 * s, min(3 * s + 3, len(self.widths))) for tap, byte in self.residuals[c]]
+            while len(used) < st.RESIDUAL_ENTRIES:
+                pick = rng.random()
+                byte = int(rng.choice(bd.E4M3_NONEMPTY))
+                if pick < 0.3 and kw < st.SLICE_K:
+                    used.append((int(rng.integers(kw, st.SLICE_K)), byte))
+                elif pick < 0.7:
+                    index = int(rng.integers(0, kw))
+                    if index % st.SCALE_GROUP not in WIDE_R_TAPS:
+                        used.append((index, byte))
+                else:
+                    used.append((int(rng.integers(0, 512)), 0))
+            out[s] = [used[e] for e in rng.permutation(st.RESIDUAL_ENTRIES)]
+        return out
+
+
+def wide_r_image(tb, n, k, packing, batch, flags):
+    """A build R per-group job with scales over 2^-60 to 2^60 on rows whose float64 sums are exact."""
+    rng = tb.rng
+    groups = st.ceil_div(k, st.SCALE_GROUP)
+    widths = [min(st.SCALE_GROUP, k - st.SCALE_GROUP * c) for c in range(groups)]
+    tokens, tap_values = zip(*[wide_r_token(rng, k) for _ in range(batch)])
+    trits = pk.random_groups(rng, n * st.ceil_div(k, 4), packing).reshape(n, -1).copy()
+    scales = np.zeros((n, groups), dtype=np.uint16)
+    offsets = np.zeros((n, groups), dtype=np.int64)
+    entries = np.zeros((n, st.ceil_div(k, st.SLICE_K), st.RESIDUAL_ENTRIES, 2), dtype=np.int64)
+    whole = [c for c in range(groups) if widths[c] > WIDE_R_TAPS[-1]]
+    eligible = [c for c in range(groups) if widths[c] > WIDE_R_TAPS[0]]
+    tries = small = 0
+    for r in range(n):
+        while True:
+            tries += 1
+            assert tries < 100 * n, "no exact rows drawn in 100 tries a row"
+            row = WideRow(rng, widths, flags, tap_values)
+            recipe_small = len(whole) >= 5 and rng.random() < 0.5
+            if recipe_small:
+                built = row.small_term(np.sort(rng.choice(whole, size=5, replace=False)))
+            else:
+                built = row.window(eligible)
+            if built and all(float64_exact(terms) for terms in row.terms()):
+                break
+        small += recipe_small
+        scales[r], offsets[r], entries[r] = row.scales, row.offsets, row.entries(k)
+        for c in range(groups):
+            for i in row.present(c):
+                set_trit(trits, r, st.SCALE_GROUP * c + WIDE_R_TAPS[i], int(row.taps[c, i]), packing, rng)
+    weights = st.WeightSet(n, k, packing, st.SCALE_GROUP_MODE, trits, scales,
+                           offsets if flags & jb.FLAG_AFFINE else None,
+                           entries if flags & jb.FLAG_RESIDUALS else None)
+    tb.log.info("N %d K %d packing %d batch %d flags %#x: %d rows drawn for %d exact, %d with a small term left",
+                n, k, packing, batch, flags, tries, n, small)
+    return tb.factory.make(n, k, packing, st.SCALE_GROUP_MODE, batch=batch, flags=flags, weights=weights,
+                           tokens=list(tokens))
+
+
+def decoded_units(image):
+    """W + o + rho of every element below K in units of 2^-9, from the weights as the stream carries them."""
+    d, weights = image.desc, image.weights
+    units = weights.trits[:, :d.k].astype(np.int64) * UNITS
+    if d.flags & jb.FLAG_AFFINE:
+        units += np.repeat(weights.offsets * (UNITS // 64), st.SCALE_GROUP, axis=1)[:, :d.k]
+    if d.flags & jb.FLAG_RESIDUALS:
+        index = weights.residuals[..., 0]
+        value = weights.residuals[..., 1].astype(np.uint8)
+        rows, slices, _ = np.indices(index.shape)
+        element = st.SLICE_K * slices + index
+        used = (value != 0) & (index < st.SLICE_K) & (element < d.k)
+        e4m3 = value.view(ml_dtypes.float8_e4m3fn).astype(np.float64) * UNITS
+        assert (e4m3[used] == np.round(e4m3[used])).all(), "an E4M3 value is not a multiple of 2^-9"
+        np.add.at(units, (rows[used], element[used]), e4m3[used].astype(np.int64))
+    return units
+
+
+def wide_r_expected(image):
+    """BF16(RNE_24(RNE_24(acc) * as)) of every output, with acc the float64 sum of P_g * ws_g in ascending K.
+
+    The sum is checked exact at every step, so it equals the 61-bit sum. FP32
+    rounding gives RNE_24 here, because every value lies in its normal range.
+    """
+    d = image.desc
+    groups = st.ceil_div(d.k, st.SCALE_GROUP)
+    units = np.zeros((d.n, groups * st.SCALE_GROUP), dtype=np.int64)
+    units[:, :d.k] = decoded_units(image)
+    scales = image.weights.scales.view(ml_dtypes.bfloat16).astype(np.float64)
+    act_scale = np.float64(np.float32(127 * np.float64(np.float32(1 / 127))))
+    want = np.zeros((d.batch, d.n), dtype=np.uint16)
+    for t, token in enumerate(image.tokens):
+        x = np.asarray(token, dtype=np.uint16).view(ml_dtypes.bfloat16).astype(np.float64)
+        assert np.abs(x).max() == 127 and (x == np.round(x)).all(), "token is not integers with absmax 127"
+        q = np.zeros(groups * st.SCALE_GROUP, dtype=np.int64)
+        q[:d.k] = x
+        partials = (units.reshape(d.n, groups, -1) * q.reshape(groups, -1)).sum(axis=2)
+        assert (np.abs(partials) < 1 << (25 + nm.FIXED_FRAC)).all(), "a partial is outside the stated range"
+        terms = partials.astype(np.float64) / UNITS * scales
+        for n in range(d.n):
+            exact = [Fraction(int(p), UNITS) * Fraction(float(s)) for p, s in zip(partials[n], scales[n])]
+            assert [Fraction(float(v)) for v in terms[n]] == exact, f"row {n}: a term is not exact in float64"
+            assert float64_exact(exact), f"t={t} row {n}: the float64 sum of the row is not exact"
+        acc = np.zeros(d.n)
+        for g in range(groups):
+            acc = acc + terms[:, g]
+        magnitude = np.abs(acc[acc != 0])
+        assert ((magnitude >= 2.0 ** -100) & (magnitude < 2.0 ** 100)).all(), "a sum is outside the FP32 normal range"
+        rounded = acc.astype(np.float32).astype(np.float64) * act_scale
+        want[t] = rounded.astype(np.float32).astype(ml_dtypes.bfloat16).view(np.uint16)
+    return want
+
+
+def check_wide_r(tb, outcome, image):
+    """Memory and the model against the spec's rounding of the exact sums."""
+    d = image.desc
+    want = wide_r_expected(image)
+    model_bad, seen_bad = [], []
+    for t in range(d.batch):
+        x = np.asarray(image.tokens[t], dtype=np.uint16).view(ml_dtypes.bfloat16).astype(np.float64)
+        assert list(outcome.quant[t].q) == [int(v) for v in x], f"job {outcome.index} t={t}: model q is not x"
+        seen = np.frombuffer(bytes(tb.mem.read(d.y_addr + t * d.y_stride, 2 * d.n)), dtype="<u2")
+        model = np.concatenate([block.outputs[t] for block in outcome.blocks])
+        model_bad += [(t, n, int(model[n]), int(want[t, n])) for n in np.flatnonzero(model != want[t])]
+        seen_bad += [(t, n, int(seen[n]), int(want[t, n])) for n in np.flatnonzero(seen != want[t])]
+    for label, bad in (("model", model_bad), ("memory", seen_bad)):
+        for t, n, value, expected in bad[:4]:
+            tb.log.error("job %d t=%d n=%d: %s %#06x, exact sum %#06x", outcome.index, t, n, label, value, expected)
+    assert not model_bad, f"job {outcome.index}: {len(model_bad)} model outputs differ from the exact sums"
+    assert not seen_bad, f"job {outcome.index}: {len(seen_bad)} outputs in memory differ from the exact sums"
+
+
+@cocotb.test()
+async def test_r_scale_per_group_wide(dut):
+    """Per-group jobs with each set of AFFINE and RESIDUALS at batch 1 and 3, scales over 2^-60 to 2^60.
+
+    Offsets and residuals sit on the elements with a nonzero q, groups cancel
+    earlier groups, and every row's float64 sum of its terms in ascending K
+    is exact, so each output must equal the rounded exact sum.
+    """
+    tb = await start(dut, 143)
+    images = []
+    for i, (flags, batch) in enumerate((f, b) for f in (jb.FLAG_IRQ, AFFINE, RESIDUALS, BOTH) for b in (1, 3)):
+        n = int(tb.rng.integers(1, 600))
+        k = int(tb.rng.integers(640, 2000))
+        images.append(wide_r_image(tb, n, k, pk.PACKINGS[i % 3], batch, flags))
+    outcomes = await tb.run_jobs(images, check=False)
+    expect_codes(outcomes, [0] * len(images))
+    for outcome, image in zip(outcomes, images):
+        check_wide_r(tb, outcome, image)
+    await tb.check(outcomes, images)

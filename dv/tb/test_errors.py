@@ -1,4 +1,5 @@
 import cocotb
+import numpy as np
 from cocotb.triggers import ClockCycles
 
 from env import now_cycle
@@ -458,6 +459,129 @@ async def test_error_short_at_block_end(dut):
         assert [b.block for b in failed.blocks] == written, \
             f"case {index}: model writes row blocks {[b.block for b in failed.blocks]}, want {written}"
         check_cut_outputs(tb, image, failed, 256 * len(written), mark)
+        await tb.check(outcomes, [image] + after)
+
+        tb.clear_faults()
+        outcomes = await resume_and_check(tb, after)
+        expect_codes(outcomes, [0])
+        await tb.clear_irq()
+
+
+# SHORT STREAMS CUT AT EVERY KIND OF BOUNDARY
+
+# (packing, scale mode, batch, row blocks, slices, cut)
+CUT_SWEEP = (
+    (pk.PACK_2BIT, st.SCALE_TENSOR, 1, 2, 1, "block end"),
+    (pk.PACK_5TRIT, st.SCALE_ROW, 3, 2, 2, "block end"),
+    (pk.PACK_3OF4, st.SCALE_GROUP_MODE, 2, 3, 3, "block end"),
+    (pk.PACK_2BIT, st.SCALE_ROW, 1, 1, 3, "tile end"),
+    (pk.PACK_5TRIT, st.SCALE_GROUP_MODE, 4, 2, 2, "tile end"),
+    (pk.PACK_3OF4, st.SCALE_TENSOR, 1, 2, 2, "tile end"),
+    (pk.PACK_2BIT, st.SCALE_GROUP_MODE, 2, 2, 1, "scale beat"),
+    (pk.PACK_5TRIT, st.SCALE_TENSOR, 1, 1, 2, "scale beat"),
+    (pk.PACK_3OF4, st.SCALE_ROW, 5, 2, 2, "scale beat"),
+    (pk.PACK_2BIT, st.SCALE_TENSOR, 3, 2, 1, "weight beat"),
+    (pk.PACK_3OF4, st.SCALE_ROW, 1, 1, 3, "weight beat"),
+    (pk.PACK_5TRIT, st.SCALE_ROW, 2, 2, 2, "weight beat"),
+    (pk.PACK_5TRIT, st.SCALE_GROUP_MODE, 1, 1, 1, "weights start"),
+    (pk.PACK_2BIT, st.SCALE_ROW, 8, 2, 1, "weights start"),
+    (pk.PACK_3OF4, st.SCALE_GROUP_MODE, 8, 1, 2, "weights start"),
+    (pk.PACK_3OF4, st.SCALE_TENSOR, 2, 2, 1, "last tile"),
+    (pk.PACK_5TRIT, st.SCALE_ROW, 1, 3, 2, "last tile"),
+    (pk.PACK_2BIT, st.SCALE_GROUP_MODE, 3, 2, 2, "last tile"),
+)
+CUT_FLAGS_R = (jb.FLAG_AFFINE | jb.FLAG_RESIDUALS, jb.FLAG_AFFINE, jb.FLAG_RESIDUALS, 0)
+
+
+def cut_places(tiles, kind):
+    """Stream lengths in beats that end the stream at a boundary of the given kind."""
+    last = tiles[-1]
+    if kind == "block end":
+        return [t.end for t in tiles if t.last_slice and t.block < last.block]
+    if kind == "tile end":
+        return [t.end for t in tiles if not t.last_slice]
+    if kind == "scale beat":
+        return [t.start + 1 for t in tiles if t.scale_beats]
+    if kind == "weight beat":
+        return [t.start + 1 for t in tiles if t.weight_start == t.start and t.weight_beats > 1]
+    if kind == "weights start":
+        return [t.weight_start for t in tiles if t.weight_start > t.start]
+    assert kind == "last tile"
+    return list(range(last.start + 1, last.end)) if last.block else []
+
+
+def beat_part(tiles, beat):
+    """Part of the layout a stream beat falls in, as (part, block, slice)."""
+    tile = next(t for t in tiles if t.start <= beat < t.end)
+    for name, end in (("scale", tile.offset_start), ("offset", tile.residual_start),
+                      ("residual", tile.weight_start), ("weight", tile.end)):
+        if beat < end:
+            return name, tile.block, tile.slice
+
+
+def draw_cut_job(rng, packing, scale_mode, blocks, slices, kind, affine, residuals):
+    """N, K, tiles and stream length in beats of a job with a cut of the given kind.
+
+    Some small shapes have no such place (a weight part of one beat), so the
+    shape is drawn again.
+    """
+    for _ in range(20):
+        n = st.TILE_ROWS * (blocks - 1) + int(rng.integers(1, st.TILE_ROWS + 1))
+        k = int(rng.integers(max(128, st.SLICE_K * (slices - 1) + 1), st.SLICE_K * slices + 1))
+        tiles = st.tile_layout(n, k, packing, scale_mode, affine, residuals)
+        places = cut_places(tiles, kind)
+        if places:
+            return n, k, tiles, int(places[int(rng.integers(0, len(places)))])
+    raise AssertionError(f"no {kind} cut in 20 shapes of {blocks} row blocks and {slices} slices")
+
+
+@cocotb.test()
+async def test_error_short_cut_sweep(dut):
+    """Short streams cut at every kind of boundary, each followed by a full-scratchpad job.
+
+    Every packing meets every scale mode, at batch 1 and above, with one and
+    several slices per row block. The cuts fall at a row block's end, at a
+    tile's end inside a row block, one beat into a tile that starts with
+    scales or with weights, after a tile's metadata, and inside the last
+    tile of a job of two or three row blocks. Build R adds offsets and
+    residuals to most jobs. The 0x22 record names W_ADDR + W_LEN, and exactly
+    the row blocks the stream holds whole are written and answered first.
+    """
+    tb = await start(dut, 125)
+    # Shapes and cuts come from their own generator, because the weight port
+    # draws its stalls from the testbench's, which would tie them to the timing.
+    shapes = np.random.default_rng(125)
+    for index, (packing, scale_mode, batch, blocks, slices, kind) in enumerate(CUT_SWEEP):
+        flags = jb.FLAG_IRQ
+        if tb.config.build_r:
+            flags |= CUT_FLAGS_R[index % len(CUT_FLAGS_R)]
+            # a residual part would put metadata ahead of every weight part
+            if kind == "weight beat":
+                flags &= ~jb.FLAG_RESIDUALS
+        affine, residuals = bool(flags & jb.FLAG_AFFINE), bool(flags & jb.FLAG_RESIDUALS)
+        n, k, tiles, cut = draw_cut_job(shapes, packing, scale_mode, blocks, slices, kind, affine, residuals)
+        image = tb.factory.make(n, k, packing, scale_mode, batch=batch, flags=flags,
+                                w_len_delta=cut - tiles[-1].end)
+        d = image.desc
+        assert d.w_len == 64 * cut
+        written = [b for b in range(blocks) if max(t.end for t in tiles if t.block == b) <= cut]
+        rows = sum(t.rows for t in tiles if t.block in written and t.slice == 0)
+        part, block, slice_index = beat_part(tiles, cut)
+        tb.log.info("case %d: %s cut, N %d, K %d, %s, per %s, batch %d, flags %#x, %d of %d beats, first missing "
+                    "beat in the %s part of tile (%d, %d), row blocks written %s", index, kind, n, k,
+                    pk.PACKING_NAMES[packing], st.SCALE_NAMES[scale_mode], batch, flags, cut, tiles[-1].end,
+                    part, block, slice_index, written)
+
+        after = [full_job(tb, index)]
+        mark = len(tb.monitor.write_bursts)
+        outcomes = await tb.run_jobs([image] + after, check=False)
+        expect_codes(outcomes, [jb.ERR_W_SHORT])
+        failed = outcomes[0]
+        assert failed.location == d.w_addr + d.w_len, \
+            f"case {index}: model location {failed.location:#x}, want W_ADDR + W_LEN {d.w_addr + d.w_len:#x}"
+        assert [b.block for b in failed.blocks] == written, \
+            f"case {index}: model writes row blocks {[b.block for b in failed.blocks]}, want {written}"
+        check_cut_outputs(tb, image, failed, rows, mark)
         await tb.check(outcomes, [image] + after)
 
         tb.clear_faults()
