@@ -41,12 +41,38 @@ export CORE_UTILIZATION = 35
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 
+# Dequantize is mostly its eight memory macros, whose pins line one long edge
+# each. They stand in a column at each side of the die and a stack of two
+# pairs in its middle, pin edges facing the logic between them, and the
+# unit's ports are placed on the top edge and the upper side edges. Placed by
+# the flow, macros faced pin edge to pin edge and most ports sat beneath a
+# row of macros, whose corner global routing overflowed, and at 55 %
+# utilization detailed placement left 13 cells unplaced.
+ifeq ($(UNIT),dq)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 250 250
+export CORE_AREA = 1.08 1.08 248.92 248.92
+export MACRO_PLACEMENT_TCL = $(PRS_ROOT)/syn/dq_macros.tcl
+export IO_CONSTRAINTS = $(PRS_ROOT)/syn/dq_pins.tcl
+endif
+
 # CLOCK TREE
 # Macro clock pins are clustered at most two to a buffer within 60 um. With
-# the default of four within 168 um the dequantize macros' clock came about
-# 150 ps after that of the flops driving their data pins, more hold than
-# repair could buffer. The other arguments are the flow's defaults.
+# the default of four within 168 um, the macros of a dequantize placed by the
+# flow got their clock about 150 ps after the flops driving their data pins,
+# more hold than repair could buffer. The other arguments are the flow's
+# defaults.
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 -macro_clustering_max_diameter 60
+
+# In the fixed dequantize floorplan the clustering above puts the macros'
+# clock about 250 ps after the gated registers that feed them, and hold is
+# short by up to 141 ps at 766 endpoints after clock tree synthesis. The
+# default clustering leaves 71 ps at 592, so dequantize keeps the default.
+ifeq ($(UNIT),dq)
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(PRS_ROOT)/syn/dq_cts_repair.tcl
+endif
 
 # TIMING REPAIR
 # Hold is repaired with estimated wires, and routed wires shift short paths
