@@ -78,3 +78,10 @@ endif
 # Hold is repaired with estimated wires, and routed wires shift short paths
 # by a few picoseconds, so the repair keeps this margin in picoseconds.
 export HOLD_SLACK_MARGIN = 20
+
+# In dequantize, routing moved the gated registers' clock against the ungated
+# ones by up to 40 ps, and 27 flop-to-flop and macro data paths missed hold
+# by up to 19.6 ps with the margin above.
+ifeq ($(UNIT),dq)
+export HOLD_SLACK_MARGIN = 50
+endif
