@@ -6,6 +6,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from cor_model import (ACC_W, JI_W, SCALE_GROUP, SCALE_ROW, SCALE_TENSOR, Job, ceil_div,
@@ -313,9 +314,18 @@ class Bench:
 
 
 async def start(dut, seed, **kwargs):
-    cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
     bench = Bench(dut, seed, **kwargs)
     dut._log.info("drive points from seed %d, stimulus from seed %d", cocotb.RANDOM_SEED, seed)
+
+    # Clock low and reset high before Verilator's first evaluation, because it
+    # gives a top input and the module's copy of it separate random values and
+    # can otherwise see a rising clock at time 0. The reset then falls in the
+    # same time step, and only that edge resets the flops.
+    dut.clk.value = Immediate(0)
+    dut.rst_n.value = Immediate(1)
+
+    # First rising edge half a period into reset
+    cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start(start_high=False))
     await bench.reset()
     return bench
 

@@ -6,6 +6,7 @@ from collections import deque
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 from lut_model import ACC_W, BUILD_R, SCALE_GROUP, SCALE_ROW, SCALE_TENSOR, Job
@@ -268,8 +269,17 @@ class Bench:
 
 
 async def start(dut, seed=1, **kwargs):
-    cocotb.start_soon(Clock(dut.clk, PERIOD_NS, unit="ns").start())
     bench = Bench(dut, seed, **kwargs)
+
+    # Clock low and reset high before Verilator's first evaluation, because it
+    # gives a top input and the module's copy of it separate random values and
+    # can otherwise see a rising clock at time 0. The reset then falls in the
+    # same time step, and only that edge resets the flops.
+    dut.clk.value = Immediate(0)
+    dut.rst_n.value = Immediate(1)
+
+    # First rising edge half a period into reset
+    cocotb.start_soon(Clock(dut.clk, PERIOD_NS, unit="ns").start(start_high=False))
     await bench.reset()
     return bench
 

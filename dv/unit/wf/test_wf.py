@@ -4,6 +4,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, Event, ReadOnly, RisingEdge, Timer
 
 BEAT_BYTES = 64
@@ -328,12 +329,17 @@ async def count_bank_events(dut, counts):
 async def start(dut, **kwargs):
     env = Env(dut, kwargs.pop("seed", SEED), **kwargs)
     dut._log.info("drive points from seed %d, traffic from RANDOM_SEED=%d", cocotb.RANDOM_SEED, SEED)
-    # A falling reset edge before the first clock edge, because the flops start
-    # from random values and only an edge resets them.
-    dut.rst_n.value = 1
+
+    # Clock low and reset high before Verilator's first evaluation, because it
+    # gives a top input and the module's copy of it separate random values and
+    # can otherwise see a rising clock at time 0. The reset then falls in the
+    # same time step, and only that edge resets the flops.
+    dut.clk.value = Immediate(0)
+    dut.rst_n.value = Immediate(1)
     env.drive_idle_inputs()
-    await Timer(100, unit="ps")
     dut.rst_n.value = 0
+
+    # First rising edge half a period into reset
     cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start(start_high=False))
     cocotb.start_soon(env.run())
     await env.reset()
