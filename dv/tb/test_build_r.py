@@ -12,8 +12,8 @@ from prs_model import numerics as nm
 from prs_model import packing as pk
 from prs_model import reference as rf
 from prs_model import stream as st
-from test_top import (RING_BASE, RING_SLOTS, abort_then_resume, bf16_of, expect_codes, float64_exact, full_job,
-                      resume_and_check, set_trit)
+from test_top import (RING_BASE, RING_SLOTS, abort_then_resume, bf16_of, expect_codes, expect_exact_sums,
+                      float64_exact, full_job, resume_and_check, set_trit)
 
 AFFINE = jb.FLAG_IRQ | jb.FLAG_AFFINE
 RESIDUALS = jb.FLAG_IRQ | jb.FLAG_RESIDUALS
@@ -892,11 +892,7 @@ def check_wide_r(tb, outcome, image):
         model = np.concatenate([block.outputs[t] for block in outcome.blocks])
         model_bad += [(t, n, int(model[n]), int(want[t, n])) for n in np.flatnonzero(model != want[t])]
         seen_bad += [(t, n, int(seen[n]), int(want[t, n])) for n in np.flatnonzero(seen != want[t])]
-    for label, bad in (("model", model_bad), ("memory", seen_bad)):
-        for t, n, value, expected in bad[:4]:
-            tb.log.error("job %d t=%d n=%d: %s %#06x, exact sum %#06x", outcome.index, t, n, label, value, expected)
-    assert not model_bad, f"job {outcome.index}: {len(model_bad)} model outputs differ from the exact sums"
-    assert not seen_bad, f"job {outcome.index}: {len(seen_bad)} outputs in memory differ from the exact sums"
+    expect_exact_sums(tb, outcome, model_bad, seen_bad)
 
 
 @cocotb.test()

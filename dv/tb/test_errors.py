@@ -426,6 +426,31 @@ def check_cut_outputs(tb, image, outcome, rows, mark):
             f"record at edge {issued}: {late[:4]}"
 
 
+async def run_short_stream(tb, index, image, written, rows):
+    """Run a short-stream job and a full-scratchpad job behind it, then resume.
+
+    The 0x22 record must name W_ADDR + W_LEN, and exactly the given row blocks
+    (rows outputs) must be written and answered before it.
+    """
+    d = image.desc
+    after = [full_job(tb, index)]
+    mark = len(tb.monitor.write_bursts)
+    outcomes = await tb.run_jobs([image] + after, check=False)
+    expect_codes(outcomes, [jb.ERR_W_SHORT])
+    failed = outcomes[0]
+    assert failed.location == d.w_addr + d.w_len, \
+        f"case {index}: model location {failed.location:#x}, want W_ADDR + W_LEN {d.w_addr + d.w_len:#x}"
+    assert [b.block for b in failed.blocks] == written, \
+        f"case {index}: model writes row blocks {[b.block for b in failed.blocks]}, want {written}"
+    check_cut_outputs(tb, image, failed, rows, mark)
+    await tb.check(outcomes, [image] + after)
+
+    tb.clear_faults()
+    outcomes = await resume_and_check(tb, after)
+    expect_codes(outcomes, [0])
+    await tb.clear_irq()
+
+
 @cocotb.test()
 async def test_error_short_at_block_end(dut):
     """Streams that end exactly at a tile's end, each followed by a full-scratchpad job.
@@ -449,22 +474,7 @@ async def test_error_short_at_block_end(dut):
         d = image.desc
         assert d.w_len == 64 * tiles[held - 1].end
 
-        after = [full_job(tb, index)]
-        mark = len(tb.monitor.write_bursts)
-        outcomes = await tb.run_jobs([image] + after, check=False)
-        expect_codes(outcomes, [jb.ERR_W_SHORT])
-        failed = outcomes[0]
-        assert failed.location == d.w_addr + d.w_len, \
-            f"model location {failed.location:#x}, want W_ADDR + W_LEN {d.w_addr + d.w_len:#x}"
-        assert [b.block for b in failed.blocks] == written, \
-            f"case {index}: model writes row blocks {[b.block for b in failed.blocks]}, want {written}"
-        check_cut_outputs(tb, image, failed, 256 * len(written), mark)
-        await tb.check(outcomes, [image] + after)
-
-        tb.clear_faults()
-        outcomes = await resume_and_check(tb, after)
-        expect_codes(outcomes, [0])
-        await tb.clear_irq()
+        await run_short_stream(tb, index, image, written, 256 * len(written))
 
 
 # SHORT STREAMS CUT AT EVERY KIND OF BOUNDARY
@@ -572,22 +582,7 @@ async def test_error_short_cut_sweep(dut):
                     pk.PACKING_NAMES[packing], st.SCALE_NAMES[scale_mode], batch, flags, cut, tiles[-1].end,
                     part, block, slice_index, written)
 
-        after = [full_job(tb, index)]
-        mark = len(tb.monitor.write_bursts)
-        outcomes = await tb.run_jobs([image] + after, check=False)
-        expect_codes(outcomes, [jb.ERR_W_SHORT])
-        failed = outcomes[0]
-        assert failed.location == d.w_addr + d.w_len, \
-            f"case {index}: model location {failed.location:#x}, want W_ADDR + W_LEN {d.w_addr + d.w_len:#x}"
-        assert [b.block for b in failed.blocks] == written, \
-            f"case {index}: model writes row blocks {[b.block for b in failed.blocks]}, want {written}"
-        check_cut_outputs(tb, image, failed, rows, mark)
-        await tb.check(outcomes, [image] + after)
-
-        tb.clear_faults()
-        outcomes = await resume_and_check(tb, after)
-        expect_codes(outcomes, [0])
-        await tb.clear_irq()
+        await run_short_stream(tb, index, image, written, rows)
 
 
 # ABORT WITH FULL BUFFERS

@@ -855,6 +855,15 @@ def group_partials(trits, q, k):
     return np.einsum("ngk,tgk->tng", padded.reshape(len(padded), groups, -1), values.reshape(len(q), groups, -1))
 
 
+def expect_exact_sums(tb, outcome, model_bad, seen_bad):
+    """Log the first mismatches, (token, row, value, exact sum), then fail on any."""
+    for label, bad in (("model", model_bad), ("memory", seen_bad)):
+        for t, n, value, want in bad[:4]:
+            tb.log.error("job %d t=%d n=%d: %s %#06x, exact sum %#06x", outcome.index, t, n, label, value, want)
+    assert not model_bad, f"job {outcome.index}: {len(model_bad)} model outputs differ from the exact sums"
+    assert not seen_bad, f"job {outcome.index}: {len(seen_bad)} outputs in memory differ from the exact sums"
+
+
 def check_exact_groups(tb, outcome, image):
     """The model's outputs and the outputs in memory both equal the rounded exact sums."""
     d = image.desc
@@ -871,11 +880,7 @@ def check_exact_groups(tb, outcome, image):
                 model_bad.append((t, n, int(model[n]), want))
             if int(seen[n]) != want:
                 seen_bad.append((t, n, int(seen[n]), want))
-    for label, bad in (("model", model_bad), ("memory", seen_bad)):
-        for t, n, value, want in bad[:4]:
-            tb.log.error("job %d t=%d n=%d: %s %#06x, exact sum %#06x", outcome.index, t, n, label, value, want)
-    assert not model_bad, f"job {outcome.index}: {len(model_bad)} model outputs differ from the exact sums"
-    assert not seen_bad, f"job {outcome.index}: {len(seen_bad)} outputs in memory differ from the exact sums"
+    expect_exact_sums(tb, outcome, model_bad, seen_bad)
 
 
 @cocotb.test()
