@@ -500,7 +500,7 @@ inserted 312 hold buffers for the table builder, 1,271 for the decoder and
 50 ps runs are of earlier trees. The sequencer, decoder and weight fetch
 runs of that tree did not finish.
 
-.. list-table:: ``make pnr``, LANES = 24, build D, shipped RTL, hold uncertainty 10 ps, hold margin 20 ps
+.. list-table:: ``make pnr``, LANES = 24, build D, shipped RTL, hold uncertainty 10 ps, hold margin 20 ps (dequantize 50 ps)
    :header-rows: 1
 
    * - Unit
@@ -534,11 +534,11 @@ runs of that tree did not finish.
      - 0
      - 46 minutes
    * - ``prs_dq``
-     - stopped in detailed routing, 29,574 um2 placed
-     -
-     -
-     - 11,925 after the first pass
-     - 74 minutes
+     - 62,733 (8 macros), 30,417 um2
+     - -80.6 ps (20 endpoints), +516.2 ps
+     - +16.8 ps, +6.3 ps
+     - 0
+     - 91 minutes from clock tree synthesis
 
 The sequencer and table builder runs shared the machine with another layout
 run and the test suites. The weight fetch run predates a rewrite of the gated
@@ -548,28 +548,79 @@ that is also worst in the 96-lane build R synthesis, and clock tree synthesis
 inserted 1,240 hold buffers in it. Its run, with macro clock pins clustered two
 within 60 um, shared the machine only with unit testbench builds.
 
-The dequantize layout has not finished. On the shipped RTL, alone on the
-machine with three router threads, clock tree synthesis inserted 8,077 hold
-buffers and global routing 496 more, and the detailed router finished its
-initial pass with 11,925 violations after 24 minutes. Its memory grew from
-8.6 GB at the start of detailed routing to a peak of 24.4 GB, and it was
-killed early in its first repair pass. The global router's congestion
-report puts the overflow at the unit's port pins, the 256 bits of
-``prs_act_absmax`` and the 512 of ``prs_dq_w_data`` among them, which the
-flow places close together on one edge of the die (201 of the 216 overflow
-spots lie in a patch 20 um wide and 40 um deep at that edge). Two earlier
-runs were of older RTL. The first stopped in clock tree synthesis when hold
-repair reached the flow's buffer limit after 9,587
+Dequantize has a floorplan of its own in ``syn/config.mk``. Its eight
+macros (33.25 by 84 um, with every pin on one long edge) stand on a 250 um
+die in a column at each side and a middle stack of two back-to-back pairs
+(``syn/dq_macros.tcl``), so that every pin edge faces a channel of logic
+about 53 um wide. The ports lie on the top edge and on the top 70 um of the
+side edges (``syn/dq_pins.tcl``). Clock tree synthesis uses the flow's
+default clustering of macro clock pins, hold repair after it may insert
+buffers on up to 40 % of the instances (``syn/dq_cts_repair.tcl``), and hold
+is repaired to a 50 ps margin. The runs that led there, all of the shipped
+RTL:
+
+- Placed by the flow at 35 % utilization (284 um die), with three router
+  threads and alone on the machine, clock tree synthesis inserted 8,077 hold
+  buffers and global routing 496 more. The detailed router finished its
+  initial pass with 11,925 violations after 24 minutes, grew to 24.4 GB and
+  was killed early in its first repair pass. Most ports sat beneath a row of
+  macros on one edge, and the global router's intermediate congestion
+  reports put 201 of 216 overflow spots at that row's corner.
+- Placed by the flow at 55 % utilization (227 um die), detailed placement
+  left 13 cells unplaced. Again most ports were placed beneath macros.
+- In the fixed floorplan, with macro clock pins clustered two within 60 um,
+  hold repair after clock tree synthesis stopped at the flow's limit of
+  buffers for 20 % of the instances (8,290 buffers, 4,051 endpoints, worst
+  -244.5 ps). Clock tree synthesis of the same placement run in OpenROAD
+  alone, timed before repair with no margin, left hold short by 141.3 ps at
+  766 endpoints, with the macros' clock about 250 ps after the gated
+  registers that feed them. The default clustering left 70.9 ps at 592.
+- With the default clustering, repair stopped at the same limit (8,283
+  buffers, 3,989 endpoints, worst -194.9 ps into the scale beat FIFO, a
+  gated register group that captures ``prs_dec_sc_data``).
+- With room for 40 %, clock tree synthesis inserted 10,309 hold buffers and
+  global routing 1,328 more. The detailed router, with two threads, ended
+  with no violation after four repair passes (9,628, 1,123, 644, 10, 0) in
+  88 minutes, at a peak of 23.3 GB. Setup passed (+93.8 ps WC, +584.6 ps
+  BC), and hold missed by 19.6 ps at WC and 13.1 ps at BC on 27 endpoints:
+  flop-to-flop paths from the gated ``u_f0_reg`` group to ungated registers
+  in the same stage, and the scale beat FIFO into the scale store macros.
+  Routing had moved the gated registers' clock against the ungated ones by
+  up to 40 ps, more than the 20 ps margin.
+- With a 50 ps hold margin, the setting in ``syn/config.mk``, clock tree
+  synthesis inserted 11,743 hold buffers and global routing 3,145 more
+  (62,733 instances, 30,417 um2). The detailed router, with four threads,
+  ended with no violation after 13 passes (11,826 after the first) in 60
+  minutes, at a peak of 24.3 GB. Hold passed (+16.8 ps WC, +6.3 ps BC) and
+  setup missed by 80.6 ps at WC on 20 endpoints, every one a path from
+  ``prs_dec_sc_data`` into the scale beat FIFO through 20 to 22 hold
+  buffers (BC setup +516.2 ps). Hold repair delays those inputs for the fast
+  corner, where the FIFO's gated clock arrives after the port reference,
+  by more than the slow corner's input budget leaves.
+
+Neither margin passes, so the dequantize layout misses the sign-off. Both
+failures come from the skew between the gated register groups and the
+ungated registers, which clock tree synthesis does not balance through the
+clock gates. A post-route hold repair of the 20 ps run's 27 endpoints, or a
+clock tree that balances the gated groups, was not tried.
+
+The detailed router's memory hardly depends on its thread count. In the
+fixed floorplan its first pass stood at about 9 GB at 10 % and 20 GB half
+way both with two threads and with four. The machine has 24 GB of memory.
+A 24 GB swap file was added to it for the two routed runs. The run with the
+20 ps margin did not use it, and the run with the 50 ps margin swapped out
+about 1.9 GB.
+
+Two earlier dequantize runs were of older RTL. The first stopped in clock
+tree synthesis when hold repair reached the flow's buffer limit after 9,587
 buffers, with 151.2 ps still missing at the data pins of the scale store's
-macros. Those pins are driven straight from the head register of the scale
-beat FIFO, a gated register group, and the macros' clock net was built as a
-separate tree with sinks clustered four to a buffer over up to 168 um.
-With ``CTS_ARGS`` in ``syn/config.mk`` clustering them at most two within
-60 um, clock tree synthesis of the same placement repaired hold with 7,316
-buffers. That second run then lost its detailed router (five threads) to
-the machine's memory limit at about 21.4 GB, 60 % into the first routing
-pass, while a CI run shared the machine. The sequencer, weight fetch
-and table builder ran before the clustering was set.
+macros, whose clock net was built with sinks clustered four to a buffer
+over up to 168 um. Clustered at most two within 60 um, clock tree synthesis
+of the same placement repaired hold with 7,316 buffers, and that run then
+lost its detailed router to the machine's memory at about 21.4 GB beside a
+CI run. The sequencer, weight fetch and table builder ran before the
+clustering was set.
+
 The sequencer's routed netlist has 30,261 instances against 23,300 cells in
 its synthesis run. It holds 7,901 buffers, 1,817 of them inserted for hold
 after clock tree synthesis.

@@ -273,21 +273,32 @@ extracted parasitics. Port delays are 40 % of the period at most and 2 % at
 least, taken from a flop on the unit's own clock tree, because the
 neighbouring units launch and capture on the same tree.
 
+Dequantize, which is mostly its eight memory macros, has settings of its
+own in `syn/config.mk`: a 250 um die with the macros placed by
+`syn/dq_macros.tcl` so that every macro's pin edge faces logic, its ports on
+the top edge and the top of the side edges (`syn/dq_pins.tcl`), the flow's
+default clustering of macro clock pins, room for hold buffers on 40 % of the
+instances after clock tree synthesis (`syn/dq_cts_repair.tcl`) and a 50 ps
+hold repair margin. Its detailed router needs about 23 GB (the runs are in
+the synthesis and layout notes, Layout).
+
 | Unit | Instances | Area | Setup WC, BC | Hold WC, BC | Router DRC | Flow time | Result |
 |---|---|---|---|---|---|---|---|
 | `prs_seq` | 30,261 | 4,019 um2 | +256.3 ps, +629.1 ps | +21.9 ps, +4.3 ps | 0 | 3.0 hours | pass |
 | `prs_tbl` | 5,637 | 863 um2 | +301.7 ps, +685.6 ps | +22.4 ps, +16.5 ps | 0 | 51 minutes | pass |
 | `prs_wf` | 20,535 (4 macros) | 14,875 um2 | +265.0 ps, +615.9 ps | +17.7 ps, +11.2 ps | 0 | 3.5 hours | pass |
 | `prs_dec` | 26,329 | 3,470 um2 | +27.5 ps, +552.6 ps | +17.8 ps, +18.5 ps | 0 | 46 minutes | pass |
-| `prs_dq` | | 29,574 um2 placed | | | 11,925 after the first pass | 74 minutes, stopped | not finished: clock tree synthesis and global routing passed (8,077 and 496 hold buffers), and the detailed router, with three threads and alone on the machine, was killed at 24.4 GB in its first repair pass |
+| `prs_dq` | 62,733 (8 macros) | 30,417 um2 | -80.6 ps, +516.2 ps | +16.8 ps, +6.3 ps | 0 | 91 minutes from clock tree synthesis | fails setup at WC on 20 input paths (50 ps hold margin, see Known issues) |
 | `prs_act`, `prs_lut`, `prs_cor` | | | | | | | not laid out on the shipped RTL |
 
 Every figure is from `make pnr UNIT=<unit>` on the shipped RTL of its unit
 (the sequencer's before the record gate), the sequencer, weight fetch and
 table builder runs with the flow's default clustering of macro clock pins
 (four within 168 um, since set to two within 60 um),
-with 10 ps of hold uncertainty and a 20 ps hold margin, and macros counted
-with the instances. The weight fetch run predates a rewrite of the gated
+with 10 ps of hold uncertainty and a 20 ps hold margin (50 ps for
+dequantize), and macros counted with the instances. The dequantize run
+started at clock tree synthesis from the placement of its 20 ps run, which
+the margin does not change. The weight fetch run predates a rewrite of the gated
 FIFO's pointer rotation into the same logic. The script `syn/pnr.sh` reads
 the flow's route metrics and times the routed netlist with `syn/sta.tcl` at
 both corners. Setup keeps a clock uncertainty of 50 ps. Hold is checked with
@@ -341,14 +352,14 @@ machine.
   fetch, the decoder and the table builder pass on the shipped RTL (the
   sequencer's before the record gate, see
   Physical design), the decoder with +27.5 ps of setup slack at WC. The
-  dequantize layout does not fit the machine's 24 GB. On the shipped RTL its
-  detailed router, with three threads and nothing else running, grew to
-  24.4 GB and was killed in its first repair pass, with 11,925 violations
-  left after the initial pass. The global router's congestion report puts
-  the overflow at the unit's port pins (`prs_act_absmax`, `prs_dq_w_data`)
-  on one edge of the die. Two runs of older RTL stopped too, one killed at
-  about 21.4 GB in the same step beside a CI run, and one in clock tree
-  synthesis at the flow's hold buffer limit. The
+  dequantize layout routes with no DRC violation but misses timing. With
+  the 50 ps hold margin in `syn/config.mk`, setup misses by 80.6 ps at WC
+  on 20 paths from `prs_dec_sc_data` into the scale beat FIFO, which hold
+  repair delayed through 20 to 22 buffers. With a 20 ps margin setup passed
+  (+93.8 ps) and hold missed by 19.6 ps at WC on 27 endpoints. Both come
+  from clock skew between the gated register groups and the ungated
+  registers. Its detailed router peaks at 23 to 24 GB, the whole memory of
+  the build machine, and the 50 ps run swapped about 1.9 GB. The
   activation unit, array and correction unit have no layout of the shipped
   RTL. The macro inputs of the activation unit need about 50 ps of hold (the
   fakeram7 model's hold time), which took over 11,000 hold buffers with the
