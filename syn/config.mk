@@ -81,7 +81,9 @@ export HOLD_SLACK_MARGIN = 20
 
 # In dequantize, routing moved the gated registers' clock against the ungated
 # ones by up to 40 ps, and 27 flop-to-flop and macro data paths missed hold
-# by up to 19.6 ps with the margin above.
+# by up to 19.6 ps with the margin above. With 50 ps hold passes, but 20
+# scale port inputs then miss setup at WC by up to 80.6 ps (README, Known
+# issues).
 ifeq ($(UNIT),dq)
 export HOLD_SLACK_MARGIN = 50
 endif
