@@ -1,5 +1,7 @@
 # SEED AND BUILD
 SEED ?= 1
+# Shared bench code (bench_clock.py) sits beside this file
+export PYTHONPATH := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))):$(PYTHONPATH)
 export COCOTB_RANDOM_SEED := $(SEED)
 COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
 BUILD_ARGS += $(if $(filter -j% --jobserver%,$(MAKEFLAGS)),,-j$(shell nproc))

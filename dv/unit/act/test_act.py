@@ -3,10 +3,9 @@ import random
 from collections import deque
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.handle import Immediate
 from cocotb.triggers import RisingEdge, Timer
 
+from bench_clock import start_clock_in_reset
 from act_model import ERR_X_NONFINITE, ERR_X_READ, first_error, quantize_token
 
 JI_W = 309
@@ -368,17 +367,9 @@ async def start(dut, seed, **kwargs):
     env = Env(dut, seed, **kwargs)
     dut._log.info("drive points from seed %d, stimulus from seed %d", cocotb.RANDOM_SEED, seed)
 
-    # Clock low and reset high before Verilator's first evaluation, because it
-    # gives a top input and the module's copy of it separate random values and
-    # can otherwise see a rising clock at time 0. The reset then falls in the
-    # same time step, and only that edge resets the flops.
-    dut.clk.value = Immediate(0)
-    dut.rst_n.value = Immediate(1)
+    start_clock_in_reset(dut, CLOCK_PS, "ps")
     env.reset_inputs()
     dut.rst_n.value = 0
-
-    # First rising edge half a period into reset
-    cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start(start_high=False))
     for _ in range(5):
         await RisingEdge(dut.clk)
     await Timer(drive_delay(env.drive_rng), unit="ps")

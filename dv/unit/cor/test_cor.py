@@ -5,10 +5,9 @@ import random
 from collections import deque
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.handle import Immediate
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
+from bench_clock import start_clock_in_reset
 from cor_model import (ACC_W, JI_W, SCALE_GROUP, SCALE_ROW, SCALE_TENSOR, Job, ceil_div,
                        e4m3)
 
@@ -317,15 +316,7 @@ async def start(dut, seed, **kwargs):
     bench = Bench(dut, seed, **kwargs)
     dut._log.info("drive points from seed %d, stimulus from seed %d", cocotb.RANDOM_SEED, seed)
 
-    # Clock low and reset high before Verilator's first evaluation, because it
-    # gives a top input and the module's copy of it separate random values and
-    # can otherwise see a rising clock at time 0. The reset then falls in the
-    # same time step, and only that edge resets the flops.
-    dut.clk.value = Immediate(0)
-    dut.rst_n.value = Immediate(1)
-
-    # First rising edge half a period into reset
-    cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start(start_high=False))
+    start_clock_in_reset(dut, CLOCK_PS, "ps")
     await bench.reset()
     return bench
 

@@ -5,10 +5,9 @@ import random
 from collections import deque
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, Event, ReadOnly, RisingEdge, Timer
 
+from bench_clock import start_clock_in_reset
 import dec_model as dm
 
 BUILD_R = int(os.environ.get("BUILD_R", "1"))
@@ -56,14 +55,7 @@ class Harness:
 
     async def reset(self):
         dut = self.dut
-
-        # Write the clock low and the reset high at once, ahead of Verilator's first
-        # evaluation, because Verilator gives a top input and the module's copy of it
-        # separate random values and can otherwise see a rising clock at time 0. The
-        # reset then falls in the same time step, and that falling edge applies the
-        # asynchronous reset whatever value the flops started at.
-        dut.clk.value = Immediate(0)
-        dut.rst_n.value = Immediate(1)
+        start_clock_in_reset(dut, CLOCK_PS, "ps")
         dut.rst_n.value = 0
         dut.prs_seq_flush.value = 0
         dut.prs_seq_tc_dec_valid.value = 0
@@ -78,9 +70,6 @@ class Harness:
         dut.prs_cor_of_ready.value = 0
         dut.prs_cor_rs_ready.value = 0
         dut.prs_seq_job_info.value = 0
-
-        # First rising edge half a period into reset
-        cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start(start_high=False))
         await ClockCycles(dut.clk, 4)
         await ReadOnly()
         assert int(dut.prs_dec_wf_ready.value) == 0

@@ -7,11 +7,10 @@ from fractions import Fraction
 import cocotb
 import ml_dtypes
 import numpy as np
-from cocotb.clock import Clock
-from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 
 sys.path.insert(0, os.path.dirname(__file__))
+from bench_clock import start_clock_in_reset  # noqa: E402
 import dq_model as model  # noqa: E402
 
 # FIELD POSITIONS (prs_cmd.vh)
@@ -245,13 +244,7 @@ class Bench:
     async def reset(self, first=True):
         dut = self.dut
         if first:
-            # Write the clock low and the reset high at once, ahead of Verilator's
-            # first evaluation, because Verilator gives a top input and the module's
-            # copy of it separate random values and can otherwise see a rising clock
-            # at time 0. The reset then falls in the same time step, and that falling
-            # edge applies the asynchronous reset whatever value the flops started at.
-            dut.clk.value = Immediate(0)
-            dut.rst_n.value = Immediate(1)
+            start_clock_in_reset(dut, 10, "ns")
         dut.rst_n.value = 0
         for name in ["prs_seq_tc_dq_valid", "prs_dec_sc_valid", "prs_lut_sp_valid",
                      "prs_seq_commit", "prs_seq_dq_aw_ready", "prs_seq_dq_w_ready",
@@ -267,9 +260,6 @@ class Bench:
         dut.prs_lut_sp_token.value = 0
         dut.prs_lut_sp_end.value = 0
         dut.prs_seq_dq_b_resp.value = 0
-        if first:
-            # First rising edge half a period into reset
-            cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start(start_high=False))
         await ClockCycles(dut.clk, 3)
         await ReadOnly()
         for name in ["prs_dq_tc_ready", "prs_dq_sc_ready", "prs_dq_aw_valid", "prs_dq_w_valid"]:

@@ -5,10 +5,9 @@ from collections import deque
 
 import cocotb
 import numpy as np
-from cocotb.clock import Clock
-from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
+from bench_clock import start_clock_in_reset
 from lut_model import ACC_W, BUILD_R, SCALE_GROUP, SCALE_ROW, SCALE_TENSOR, Job
 
 CREDITS = 16
@@ -271,15 +270,7 @@ class Bench:
 async def start(dut, seed=1, **kwargs):
     bench = Bench(dut, seed, **kwargs)
 
-    # Clock low and reset high before Verilator's first evaluation, because it
-    # gives a top input and the module's copy of it separate random values and
-    # can otherwise see a rising clock at time 0. The reset then falls in the
-    # same time step, and only that edge resets the flops.
-    dut.clk.value = Immediate(0)
-    dut.rst_n.value = Immediate(1)
-
-    # First rising edge half a period into reset
-    cocotb.start_soon(Clock(dut.clk, PERIOD_NS, unit="ns").start(start_high=False))
+    start_clock_in_reset(dut, PERIOD_NS, "ns")
     await bench.reset()
     return bench
 

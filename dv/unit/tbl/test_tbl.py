@@ -5,10 +5,9 @@ import random
 from collections import deque
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.handle import Immediate
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
+from bench_clock import start_clock_in_reset
 from tbl_model import JI_W, Job
 
 LANES = int(os.environ.get("LANES", "96"))
@@ -359,17 +358,9 @@ async def start(dut, seed, **kwargs):
     bench = Bench(dut, seed, **kwargs)
     dut._log.info("drive points from random seed %d and test seed %d", cocotb.RANDOM_SEED, seed)
 
-    # Clock low and reset high before Verilator's first evaluation, because it
-    # gives a top input and the module's copy of it separate random values and
-    # can otherwise see a rising clock at time 0. The reset then falls in the
-    # same time step, and only that edge resets the flops.
-    dut.clk.value = Immediate(0)
-    dut.rst_n.value = Immediate(1)
+    start_clock_in_reset(dut, 2, "ns")
     bench.reset_inputs()
     dut.rst_n.value = 0
-
-    # First rising edge half a period into reset
-    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start(start_high=False))
     for _ in range(5):
         await RisingEdge(dut.clk)
     await bench.drive_point()

@@ -3,9 +3,9 @@ import os
 import random
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, Event, ReadOnly, RisingEdge, Timer
+
+from bench_clock import start_clock_in_reset
 
 BEAT_BYTES = 64
 BURST_BEATS = 16
@@ -330,17 +330,9 @@ async def start(dut, **kwargs):
     env = Env(dut, kwargs.pop("seed", SEED), **kwargs)
     dut._log.info("drive points from seed %d, traffic from RANDOM_SEED=%d", cocotb.RANDOM_SEED, SEED)
 
-    # Clock low and reset high before Verilator's first evaluation, because it
-    # gives a top input and the module's copy of it separate random values and
-    # can otherwise see a rising clock at time 0. The reset then falls in the
-    # same time step, and only that edge resets the flops.
-    dut.clk.value = Immediate(0)
-    dut.rst_n.value = Immediate(1)
+    start_clock_in_reset(dut, CLOCK_PS, "ps")
     env.drive_idle_inputs()
     dut.rst_n.value = 0
-
-    # First rising edge half a period into reset
-    cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start(start_high=False))
     cocotb.start_soon(env.run())
     await env.reset()
     return env
